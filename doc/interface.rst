@@ -1,0 +1,844 @@
+Cuamba-FEC interface specification
+==================================
+
+Cuamba-FEC is the receive FEC of one four-core fiber. It demaps the equalized
+samples of four cores into 3-bit soft bits, finds each core's frames, removes
+the skew between cores, interleaves the soft bits into braid blocks and decodes
+them with one soft-aided sliding-window decoder. Payload leaves on an
+AXI4-Stream. There is one clock, and the APB4 port is in its domain.
+
+This note fixes everything that can be seen at the ports and registers. It is
+written so that a reference model and the tests can be built from it without
+the RTL. Where it and the RTL disagree, the RTL is changed.
+
+Sizes
+-----
+
+Every size follows from the block side N, set by the define ``CFEC_N`` in the
+file list of each build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Rule
+     - Full (``rtl/cfec_full.f``)
+     - Reduced (``rtl/cfec_reduced.f``)
+   * - Block side
+     - N
+     - 128
+     - 32
+   * - Field
+     - GF(2^m), 2N = 2^m
+     - m = 8
+     - m = 6
+   * - Component code
+     - extended BCH(2N, 2N-2m-1), t = 2
+     - (256, 239)
+     - (64, 51)
+   * - Parity bits per row
+     - 2m+1
+     - 17
+     - 13
+   * - Payload bits per row
+     - N-2m-1
+     - 111
+     - 19
+   * - Coded bits per core per clock
+     - N²/64
+     - 256
+     - 16
+   * - Complex samples per core per clock (lanes)
+     - N²/128
+     - 128
+     - 8
+   * - Rows per row write
+     - N/16
+     - 8
+     - 2
+   * - Engine lanes per bank, engines
+     - N/8, 5N/8
+     - 16, 80
+     - 4, 20
+   * - Stream data width
+     - N²/16
+     - 1,024
+     - 64
+   * - Overhead clocks per frame
+     - 256/(N²/64)
+     - 1
+     - 16
+
+The proof build (N = 8) contains the window memory and the syndrome store only
+and has no ports of its own beyond those of its proof harness.
+
+Top-level ports
+---------------
+
+All ports are synchronous to ``clk``. Inputs are sampled at the rising edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - the only clock, 400 MHz nominal
+   * - ``rst_n``
+     - in
+     - 1
+     - datapath reset, synchronous, active low
+   * - ``presetn``
+     - in
+     - 1
+     - register, APB and stream-output reset, synchronous, active low
+   * - ``in_valid``
+     - in
+     - 1
+     - qualifies the samples of all four cores in this clock
+   * - ``in_i[c]``, ``in_q[c]``
+     - in
+     - 4 × LANES × 8
+     - samples of core c, lane l at bits [8l+7:8l], two's complement
+   * - ``enh_strobe``
+     - in
+     - 1
+     - marks the first valid clock of a 16-clock sample group
+   * - ``enh_factor[t]``
+     - in
+     - 8 × 8
+     - noise-enhancement factor of tributary t, valid with ``enh_strobe``
+   * - ``m_axis_tvalid``, ``m_axis_tready``
+     - out, in
+     - 1, 1
+     - AXI4-Stream handshake
+   * - ``m_axis_tdata``
+     - out
+     - N²/16
+     - payload
+   * - ``m_axis_tkeep``
+     - out
+     - N²/128
+     - byte enables
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - last beat of a frame
+   * - ``m_axis_tuser``
+     - out
+     - 2
+     - bit 0 flagged, bit 1 truncated
+   * - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``, ``pprot``
+     - in
+     - 1, 1, 1, 12, 32, 4, 3
+     - APB4 requester side
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - 32, 1, 1
+     - APB4 completer side
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, high while any enabled interrupt is pending
+
+The sample ports are flat vectors. Core c occupies bits
+[c·LANES·8 + 8l + 7 : c·LANES·8 + 8l] for lane l. Lanes 0 to LANES/2-1 are
+polarization X and lanes LANES/2 to LANES-1 are polarization Y, oldest symbol
+first. Tributary t = 2c + p is polarization p (0 for X, 1 for Y) of core c.
+``enh_factor`` holds tributary t at bits [8t+7:8t].
+
+Samples and modulation
+----------------------
+
+The equalizer output is scaled so that the QPSK points sit at ±64 in each of I
+and Q, and the 16QAM levels at ±32 and ±96. In QPSK every lane of a clock holds
+a symbol. In 16QAM lanes 0 to LANES/4-1 of X and LANES/2 to LANES/2+LANES/4-1 of
+Y hold symbols, and the other lanes are ignored.
+
+A DP symbol is the pair of samples at X lane i and Y lane LANES/2+i. It carries
+4 bits in QPSK and 8 bits in 16QAM. The Gray map per real dimension is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - Level
+     - Bits (b0 b1)
+   * - QPSK
+     - +64, -64
+     - 0, 1
+   * - 16QAM
+     - -96, -32, +32, +96
+     - 11, 10, 00, 01
+
+Bit b0 is the sign bit. Bit b1 is 1 on the outer levels.
+
+Each clock a core delivers a clock word of N²/64 coded bits. Bits 0 to
+N²/128-1 are tributary X and the rest tributary Y. Within a tributary, QPSK lane
+i gives bit 2i (I) and bit 2i+1 (Q). In 16QAM lane i gives bit 4i (I b0), 4i+1
+(I b1), 4i+2 (Q b0) and 4i+3 (Q b1).
+
+Soft bits
+---------
+
+A soft bit is 3 bits, ``{hard, magnitude[1:0]}``. ``hard`` is the bit decided
+from the sign of the LLR (1 when the LLR favours a one). ``magnitude`` counts
+how many of three thresholds the LLR magnitude reaches. An erased bit is
+``{0, 0}`` and carries an erasure mark.
+
+The max-log LLR of a bit with sample y, per real dimension and noise variance
+σ², is taken as:
+
+- QPSK: L = 128·y/σ².
+- 16QAM b0: L = 64·y/σ² for |y| ≤ 64, and L = 128·(y - 32·sign(y))/σ² beyond.
+- 16QAM b1: L = 64·(64 - |y|)/σ².
+
+The LLR thresholds are 2, 4 and 6. They are turned into amplitude thresholds
+once per block, so the combiner only compares. With σ²ₑ the effective variance
+of the block (see Channel-quality tracker), every threshold is a 16-bit integer
+computed by truncating shifts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Threshold
+     - QPSK and 16QAM b1 reference
+     - 16QAM sign bit
+   * - u1
+     - QPSK: σ²ₑ >> 6, 16QAM: σ²ₑ >> 5
+     - v1 = u1 if u1 ≤ 64, else (u1 >> 1) + 32
+   * - u2
+     - QPSK: σ²ₑ >> 5, 16QAM: σ²ₑ >> 4
+     - v2 likewise from u2
+   * - u3
+     - QPSK: (3σ²ₑ) >> 6, 16QAM: (3σ²ₑ) >> 5
+     - v3 likewise from u3
+
+With a = |y| (a = 128 for y = -128):
+
+- QPSK bit: hard = (y < 0), magnitude = [a ≥ u1] + [a ≥ u2] + [a ≥ u3].
+- 16QAM b0: hard = (y < 0), magnitude = [a ≥ v1] + [a ≥ v2] + [a ≥ v3].
+- 16QAM b1: hard = (a ≥ 64), magnitude counts |a - 64| ≥ uk for k = 1, 2, 3.
+
+A bit is reliable when its magnitude is at least ``REL_THR`` and ``REL_THR`` is
+not zero. An erased bit is never reliable.
+
+Channel-quality tracker
+-----------------------
+
+Samples are taken in groups of 16 valid clocks. A group starts at a valid clock
+with ``enh_strobe`` high, and the factor F_g of each tributary in that clock
+belongs to group g. A group that is cut short by the next strobe is closed
+there. Group numbers count from the first strobe after ``rst_n`` rises.
+
+The factor is unsigned with 6 fraction bits (64 is 1.0). Values below 16 are
+taken as 16. Its reciprocal is R = round(16384 / F), computed by table.
+
+Per tributary and clock the tracker takes lanes 0 and LANES/8 of that
+polarization (X lane 0 and LANES/8, Y lane LANES/2 and LANES/2+LANES/8), I and
+Q, so four sample values. For each value y it forms the decision error
+e = y - level and adds e² to a 20-bit sum. The level is +64 for y ≥ 0 and -64
+otherwise in QPSK. In 16QAM it is -96 below -64, -32 from -64 to -1, +32 from 0
+to 63 and +96 from 64 up.
+At the end of group g:
+
+- V_g = sum >> 6 (the block mean);
+- W_g = (V_g · R_g) >> 8, saturated to 16 bits;
+- E ← E + (((W_g << 8) - E) >>> ``EWMA_SHIFT``), with E a signed 32-bit value
+  holding 8 fraction bits and ``>>>`` an arithmetic shift. E is 65,536 (256.0)
+  after ``rst_n``.
+
+The effective variance of group g is σ²ₑ = (E·F_g) >> 14, saturated to 16 bits,
+where E is the value after group g-2 (after ``rst_n``, the reset value serves
+groups 0 and 1). Thresholds of group g use this σ²ₑ. The lag of two groups
+gives the pipeline time to finish the sums.
+
+A core is bad in group g when V_g of either of its tributaries exceeds
+``FAULT_LEVEL``. After ``FAULT_ENTER`` consecutive bad groups it is faulted,
+and after ``FAULT_EXIT`` consecutive good groups it recovers. The fault state
+decided at the end of group g applies to the samples of group g+2 onward. A
+faulted core emits erased soft bits with the erasure mark.
+
+For the pre-FEC BER estimate, each tributary counts the sample values of its
+subset with |y| < ``BER_EDGE``. With n such values among T, software estimates
+BER ≈ (n/T)·σ²/(2·``BER_EDGE``·A) for QPSK (A = 64), which follows from the
+Gaussian tail. ``NOISE_VAR[t]`` reports E >> 8.
+
+Component code
+--------------
+
+The field is GF(2^m) with primitive polynomial x^8+x^4+x^3+x^2+1 (m = 8),
+x^6+x+1 (m = 6) or x^4+x+1 (m = 4), and α is a root of it. A codeword has 2N
+positions, p = 0 to 2N-1. Position p < 2N-1 stands for the field element
+α^(2N-2-p), so p = 0 is the highest power. Position 2N-1 is the overall parity
+bit, which makes the weight of every codeword even.
+
+The code is the binary BCH code with generator g(x) = m1(x)·m3(x), of degree 2m,
+where mk is the minimal polynomial of α^k. The encoder is systematic. The
+information bits are positions 0 to 2N-2m-2, as coefficients of x^(2N-2) down
+to x^(2m). Positions 2N-2m-1 to 2N-2 hold the remainder of the information
+polynomial times x^(2m) modulo g(x), highest power first. Position 2N-1 is the
+XOR of all other positions.
+
+The syndrome of a word c is 2m+1 bits, ``{P, S3, S1}`` from bit 2m down:
+
+- S1 = Σ c_p·α^(2N-2-p) and S3 = Σ c_p·α^(3(2N-2-p)) over p < 2N-1;
+- P = XOR of all 2N bits.
+
+Element values are the usual polynomial-basis bit vectors (bit k is the
+coefficient of α^k).
+
+Decoding decision
+-----------------
+
+Each decode is a t = 2 bounded-distance decode of one syndrome. Its outcome is
+fixed by this table (X = α^(2N-2-p) is the locator of position p):
+
+.. list-table::
+   :header-rows: 1
+
+   * - S1
+     - S3
+     - P
+     - Outcome
+   * - 0
+     - 0
+     - 0
+     - zero syndrome, nothing to do
+   * - 0
+     - 0
+     - 1
+     - flip position 2N-1
+   * - 0
+     - not 0
+     - any
+     - reject
+   * - not 0
+     - S1³
+     - 1
+     - flip the position whose locator is S1
+   * - not 0
+     - S1³
+     - 0
+     - flip that position and position 2N-1
+   * - not 0
+     - not S1³
+     - 0
+     - if x² + S1·x + (S3 + S1³)/S1 has two distinct nonzero roots X1 and X2, flip
+       their positions, else reject
+   * - not 0
+     - not S1³
+     - 1
+     - reject
+
+A decode that flips at most two positions and passes this table is a
+candidate, and goes on to the reliability rule and the arbitration below.
+
+Braid code and window
+---------------------
+
+Blocks are N by N bits, B(i)[row][column]. Row r of the pair (B(i-1), B(i)) is a
+codeword whose position p < N is B(i-1)[p][r] (column r of the older block) and
+whose position p ≥ N is B(i)[r][p-N] (row r of the newer block). Columns 0 to
+N-2m-2 of every row of B(i) are payload and the last 2m+1 columns are parity,
+so the encoder of row r of B(i) takes column r of B(i-1) and the payload of row
+r as its information bits.
+
+The transmitter starts with B(-1) all zero and never restarts. The receiver
+decodes no pair whose older block it does not hold (see Start and
+discontinuity).
+
+Blocks are numbered by the receiver in arrival order, n = 0, 1, 2 and so on from
+``rst_n``. Block n is filled into window slot n mod 8. While block n fills:
+
+- W5 to W0 are blocks n-1 to n-6, and block n-7 drains;
+- pair b (b = 0 to 4) is (W_b, W_b+1), whose syndromes live in store
+  (n-5+b) mod 8;
+- the leading store (n mod 8) holds pair (n-1, n): W5's column part and the
+  rows of block n as they are filled;
+- the column accumulator ((n+1) mod 8) collects the column part of block n;
+- the retiring store ((n+2) mod 8) holds pair (n-7, n-6), which was pair 0
+  in the previous interval.
+
+Each window position holds the channel hard decision, the reliability mark and
+the flip state. The output bit is hard XOR flip. Every store entry holds the
+syndrome of the word made of hard XOR flip over the positions that it covers
+and that have been filled. All updates of a store entry are XORs, so any number
+of updates that meet in one clock on one entry all take effect.
+
+Fill
+----
+
+The interleaver delivers row writes of N/16 rows. The last write of a block
+completes it. At a write, each row's hard bits and reliability marks are
+stored, its flip states are cleared, its syndromes are XORed into the leading
+store (entry r) and each of its bits is XORed into the column accumulator
+(entry c, as position r of codeword c).
+
+Schedule
+--------
+
+The shift from one block to the next happens in the clock after the write that
+completes a block. The roles then advance by one: the leading store becomes
+pair 4, the column accumulator becomes the leading store, pair 0 becomes the
+retiring store, and the retiring store, already checked and cleared, becomes
+the column accumulator.
+
+Each interval between shifts has exactly 16 issue slots, which take the first
+16 clocks after the shift. Intervals are at least 16 clocks long because a
+block takes 16 writes. Slot s = 0 to 15 has issue clock k = s mod 8, so the two
+iterations of an interval each visit the eight tiles once. The decoder pipeline
+advances only in issue slots, so every rule below is stated in slots, and the
+result of decoding does not depend on the number of idle clocks between
+intervals.
+
+At slot s, lane e (0 to N/8-1) of bank b reads entry r = kN/8+e of the store of
+pair b. The read sees every update that has landed in earlier slots. The
+decode commits DECODE_DEPTH = 10 slots later, and its updates land at the end
+of that slot. Slots count on across a shift, so a decode read late in an
+interval commits in the next one, into the physical slot and store it read.
+
+A bank reads only when both blocks of its pair are held and the newer one does
+not start after a discontinuity. Bank gating, when ``GATE_EN`` is set: a bank
+whose store is all zero at slot 0 or slot 8 (as a read at that slot would see
+it) reads nothing during the eight slots of that iteration. These rules make
+the schedule depend only on the block sequence and its syndromes, never on
+timing.
+
+For a candidate of bank b at entry r, a position p < N is a column-part flip of
+bit W_b[p][r], and p ≥ N is a row-part flip of bit W_b+1[r][p-N].
+
+Reliability rule
+----------------
+
+A candidate is rejected when any position it flips is marked reliable. The
+overall parity position counts like any other.
+
+Arbitration
+-----------
+
+The surviving candidates of one slot are taken through these rules in order.
+A dropped decode is retried at its entry's next read, if there is one.
+
+1. Stale drop. A decode read at slot t is dropped when any update of its entry
+   lands in slots t to t+9. Own updates, crossing updates and the discarded
+   updates of rule 4 count, and nothing else clears this state.
+2. Budget. Taking lanes in increasing order, each bank admits a decode while
+   its row-part flips so far in this slot stay within COMMIT_BUDGET = 4 and its
+   column-part flips stay within 4. A decode that does not fit is dropped whole
+   and the next lane is tried.
+3. Same-slot rule. After rules 1 and 2, a decode of bank b+1 at entry c is
+   dropped when a decode of bank b admitted in the same slot at entry r flips
+   W_b+1[r][c] for any r (bank b updates entry c), or when the bank b+1 decode
+   flips W_b+1[r][c] for a row r that is the entry of an admitted bank b decode
+   (bank b+1 updates entry r of bank b). The decodes of bank b used here are
+   those admitted by rules 1 and 2, before rule 3 is applied to bank b itself,
+   so the rule does not chain.
+4. Commit. Each remaining decode toggles the flip state of its positions, XORs
+   its read syndrome into its own entry, and for each flipped bit XORs the
+   bit's contribution into the crossing entry. A row-part flip of W_b+1[r][c]
+   updates entry c of pair b+1 at position r. A column-part flip of
+   W_b[p][r] updates entry p of pair b-1 at position N+r. Bank 0 has no pair
+   below, so its column-part crossing updates are discarded, and such a flip
+   marks W0 uncorrectable. Bank 4's row-part crossing updates go to the
+   leading store.
+
+The contribution of a one at position p is ``{1, α^(3(2N-2-p)), α^(2N-2-p)}``
+for p < 2N-1 and ``{1, 0, 0}`` for p = 2N-1.
+
+No bit is flipped twice in one slot under these rules, so the toggles and the
+XORs of one slot never cancel by accident.
+
+Retirement, drain and flags
+---------------------------
+
+Decodes issued in the last 10 slots of an interval commit in slots 0 to 9 of
+the next one. The retiring store is checked for zero at slot 10, then cleared
+before the next shift. The drain of the leaving block reads its flip states
+after slot 9 of the interval in which it leaves.
+
+A block is flagged uncorrectable when any of these holds:
+
+- the store of its own row pair (its pair with its predecessor) retired
+  nonzero;
+- the store of its column pair (its pair with its successor) retired nonzero;
+- a bank 0 column-part flip hit it while it was W0;
+- any of its fill writes carried an erasure mark;
+- it starts after a discontinuity, or its successor does.
+
+A pair that was never decoded has no retirement check. The two blocks around
+it are flagged by the last rule. Every block that is not flagged must equal
+the transmitted block.
+
+Early end: when ``GATE_EN`` is set and all five active stores are zero at any
+slot from 10 on, no further reads are issued in the interval. This changes no
+decision, because no decode in flight can then commit.
+
+Start and discontinuity
+-----------------------
+
+After ``rst_n`` no slot holds a block. The first block after ``rst_n``, and the
+first block after every discontinuity reported by the deskew, carries a start
+mark. The pair of a start-marked block with its predecessor is never decoded
+and never checked.
+
+Output
+------
+
+The drain passes the payload of each row (columns 0 to N-2m-2, hard XOR flip)
+in row order. Six blocks form a frame, starting with the block that carries the
+frame-start mark. The payload bits of a frame are numbered in block, row,
+column order, and bit q goes to beat q div (N²/16), tdata bit q mod (N²/16).
+At full size a frame has 85,248 bits, or 83 full beats and a last beat with 256
+valid bits (``tkeep`` 0x0000_0000_FFFF_FFFF at byte granularity, the low 32
+bytes). At reduced size a frame is exactly 57 beats of 64 bits, all bytes kept.
+Unused bits of the last beat are zero.
+
+``tuser[0]`` is set on every beat that holds a bit of a flagged block.
+``tuser[1]`` marks a beat that closes a frame early. Such a beat always has
+``tlast`` set.
+
+Blocks that arrive when no frame is open are dropped and counted in
+``OUT_DROPPED_BEATS`` by the beats they would have filled.
+
+The output FIFO holds OUT_FIFO_DEPTH = 128 beats. A beat is written when the
+FIFO holds fewer than 127 beats, or when it is the last beat of a frame and the
+FIFO holds 127. A beat that is not the last of its frame and arrives at 127
+is written as a closing beat (its own data, ``tlast`` and both ``tuser`` bits
+set), and the rest of its frame is dropped. A beat that arrives at 128 is
+dropped with the rest of its frame. Every dropped beat is counted, and every
+closed or dropped frame counts once in ``OUT_TRUNCATIONS``. Output resumes with
+the next frame.
+
+Frame
+-----
+
+Each core carries frames of its own. A frame is 256 overhead bits followed by D
+data clocks of coded bits, with D = 96 with four cores and D = 128 with three.
+Frames are defined on the DP symbol stream of a core:
+
+- the alignment word (64 bits) is on the sign bits of DP symbols 0 to 15 of the
+  frame, bit 4i+j on symbol i, component j (0 XI, 1 XQ, 2 YI, 3 YQ);
+- the lane marker (64 bits) is on the sign bits of DP symbols 16 to 31 in the
+  same way;
+- every other overhead bit is zero: DP symbols 32 to 63 in QPSK, and the b1
+  bits of DP symbols 0 to 31 in 16QAM;
+- data starts at DP symbol 64 (QPSK) or 32 (16QAM), which is the start of the
+  next clock once the frame is aligned.
+
+The alignment word is 0xB5C6_3E0F_4A93_D271, sent from bit 0.
+
+.. list-table:: Lane marker
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 3:0
+     - logical core ID (0 to 3)
+   * - 4
+     - modulation (0 QPSK, 1 16QAM)
+   * - 5
+     - three-core frame
+   * - 7:6
+     - zero
+   * - 23:8
+     - frame count, wraps
+   * - 47:24
+     - zero
+   * - 63:48
+     - check, the complement of the XOR of bits 15:0, 31:16 and 47:32
+
+The data clocks of a frame, read from the four logical cores together, hold six
+whole blocks. With four cores, data clock d of a frame holds row write d mod 16
+of block d div 16. With three cores the gearbox turns 3 clock words into 4 row
+writes (see Interleaver).
+
+Frame aligner
+-------------
+
+Each aligner works on the sign bits of its core's soft bits. Every clock it
+compares the alignment word against every DP symbol offset at which a frame
+could start in this clock, counting the bits that differ. A match has at most
+``AW_TOL`` differing bits.
+
+- Hunt: the first match moves to check with a count of 1.
+- Check: the next frame start is expected exactly one frame later at the same
+  offset. A match there increments the count, and ``LOCK_CNT`` matches in a row
+  lock the lane. A miss returns to hunt.
+- Lock: every expected start is checked. ``UNLOCK_CNT`` misses in a row return
+  to hunt. A single match resets the miss count.
+
+The frame length is (256 + D·N²/64) / b DP symbols, with b the bits per DP
+symbol of the active modulation and D from the active core count.
+
+In lock the aligner emits the data clocks of each frame realigned to clock
+boundaries, with a frame-start mark on data clock 0 and the erasure mark of the
+combiner. It decodes the lane marker of every frame. A marker whose check
+field is right gives the frame count, and otherwise the count is the previous
+one plus one. A core ID is accepted after ``ID_PERSIST`` consecutive frames
+with a right check and the same ID, and then stays until the lane unlocks or a
+different ID has persisted as long.
+
+Deskew and lane reorder
+-----------------------
+
+Every locked lane writes its data clocks into a buffer of 128 data clocks. A
+read side reads all lanes in lockstep, one frame at a time, on its own frame
+timer that advances on valid input clocks. At synchronization, the read side
+is set so that it reads data clock 0 of a frame ``READ_MARGIN`` valid clocks
+after the latest locked enabled lane wrote it.
+
+For each frame, logical lane l is served by the physical lane whose accepted
+core ID is l. It is used when that lane is locked and its data clock 0 of this
+frame count is in the buffer in time. Otherwise the lane is replaced by erased
+soft bits with the erasure mark for the whole frame. A lane that relocks at the
+same skew rejoins at the next frame that it has in time.
+
+The skew limit is 32 clocks in QPSK and 64 in 16QAM (2,048 DP symbols at full
+size). The read side resynchronizes at its next frame boundary when:
+
+- a lane that is locked and enabled cannot be served, and the spread of all
+  locked enabled lanes is within the skew limit;
+- no enabled lane has been usable for ``LOST_FRAMES`` frames;
+- every usable lane's data clock 0 of the next frame was written more than
+  ``READ_MARGIN`` + 8 valid clocks before the read side will read it, which
+  keeps the latency bound after a late lane relocks earlier;
+- software writes ``CTRL.RESYNC``.
+
+A lane whose spread exceeds the limit is a skew overflow. It is counted, raises
+``SKEW_OVERFLOW`` and stays erased. A duplicate or missing core ID among the
+enabled lanes raises ``ID_ALARM``, and every lane involved is erased.
+
+Every resynchronization is a discontinuity, reported with the first block of
+the next frame. The read side never stops inside a frame, so every frame it
+starts has six blocks.
+
+Interleaver
+-----------
+
+The interleaver numbers the rows of a frame r' = 0 to 6N-1. Row r' is row
+r' mod N of block r' div N. Row r' is cut into eight segments of N/8 bits, and
+segment s (columns sN/8 to sN/8+N/8-1) comes from logical tributary
+(r' + s) mod T, with T = 8 for four cores and T = 6 for three.
+
+Each logical tributary is a bit stream, its data clocks in order and each clock
+word's tributary bits in order. Within one row write, the segments that take
+tributary t are listed by row and then by segment, g of them. The write takes
+the next g·N/8 bits of the stream, and bit i of those goes to the
+(i mod g)-th listed segment at column offset i div g within the segment. With
+four cores g is N/16 in every write, so each write takes exactly one clock
+word from every core. With three cores every three writes take four clock words
+from every core.
+
+A row write carries the block-start mark on its first write of a block, the
+frame-start mark on the first write of a frame, the erasure mark when any bit
+in it is erased, and the discontinuity mark on the first write of a frame after
+a resynchronization.
+
+Configuration and apply
+-----------------------
+
+Every field of the CFG registers is shadowed. Software writes the shadow set and
+then ``CTRL.APPLY``. The active set takes the shadow values at the next frame
+boundary of the deskew read side, and ``STATUS.APPLY_PENDING`` is high until
+then. A shadow write in the same clock as the load is not taken into that load.
+A second apply while one is pending changes nothing. A change of modulation or
+core count breaks traffic, because the far end changes its frames too. Lanes
+unlock and relock, the blocks in between are flagged, and the decoder never
+stops.
+
+A core with its ``CORE_EN`` bit clear is stopped: its combiner, aligner and
+deskew write side are clock-gated and it takes no part in core-ID checks. With
+three enabled cores the block runs in three-core mode.
+
+Registers
+---------
+
+All registers are 32 bits wide on word addresses. Reads of unmapped addresses
+return zero with ``pslverr`` set. Writes to read-only bits are ignored.
+``pstrb`` is honoured on RW registers. ``pready`` is high outside reset, so
+every transfer takes two clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields (reset value)
+   * - 0x000
+     - ID
+     - RO
+     - 0xCFEC_0001
+   * - 0x004
+     - BUILD
+     - RO
+     - [7:0] N, [15:8] engines, [23:16] COMMIT_BUDGET, [31:24] DECODE_DEPTH
+   * - 0x008
+     - CTRL
+     - WO
+     - [0] APPLY, [1] RESYNC, [2] SNAPSHOT, [3] SNAPSHOT_CLEAR; each is a
+       one-clock pulse, reads return zero
+   * - 0x00C
+     - STATUS
+     - RO
+     - [0] APPLY_PENDING, [1] DESKEW_SYNCED, [7:4] LANE_LOCKED per physical
+       core, [11:8] CORE_FAULT, [15:12] ID_ALARM, [23:16] accepted core ID of
+       physical core p at [17+2p:16+2p]
+   * - 0x010
+     - CFG_MODE
+     - RW
+     - [0] MOD (0), [7:4] CORE_EN (0xF), [8] GATE_EN (1)
+   * - 0x014
+     - CFG_ALIGN
+     - RW
+     - [5:0] AW_TOL (6), [11:8] LOCK_CNT (3), [15:12] UNLOCK_CNT (4), [19:16]
+       ID_PERSIST (3)
+   * - 0x018
+     - CFG_DESKEW
+     - RW
+     - [7:0] READ_MARGIN (4), [15:8] LOST_FRAMES (4)
+   * - 0x01C
+     - CFG_QUANT
+     - RW
+     - [1:0] REL_THR (3), [6:4] EWMA_SHIFT (3), [15:8] BER_EDGE (8)
+   * - 0x020
+     - CFG_FAULT
+     - RW
+     - [15:0] FAULT_LEVEL (2048), [23:16] FAULT_ENTER (4), [31:24] FAULT_EXIT (8)
+   * - 0x030 to 0x040
+     - ACTIVE_MODE to ACTIVE_FAULT
+     - RO
+     - the active set, same layout as 0x010 to 0x020
+   * - 0x080
+     - IRQ_RAW
+     - RO
+     - pending sources
+   * - 0x084
+     - IRQ_EN
+     - RW
+     - enables (0)
+   * - 0x088
+     - IRQ_STATUS
+     - RW1C
+     - IRQ_RAW and IRQ_EN; writing a one clears that raw bit
+   * - 0x100 to 0x1C7
+     - counters
+     - RO
+     - snapshot values, see below
+   * - 0x200 to 0x21C
+     - NOISE_VAR[0..7]
+     - RO
+     - [15:0] E >> 8 of tributary t, live
+
+.. list-table:: Interrupt sources
+   :header-rows: 1
+
+   * - Bit
+     - Source
+   * - 0
+     - UNCORRECTABLE: a block left flagged
+   * - 1
+     - SKEW_OVERFLOW
+   * - 2
+     - OUT_TRUNCATED: a frame was closed early or dropped
+   * - 3
+     - LOCK_LOST: an enabled lane left lock
+   * - 4
+     - CORE_FAULT: a core became faulted
+   * - 5
+     - ID_ALARM
+   * - 6
+     - RESYNC
+   * - 7
+     - APPLY_DONE
+
+A source that fires in the same clock as a write-one-to-clear of its bit stays
+pending.
+
+Counters are 48 bits and saturate. Each has a LO word (bits 31:0) at its
+address and a HI word (bits 47:32) at the address plus 4. Reads return a
+snapshot, which ``CTRL.SNAPSHOT`` takes of all counters in one clock, so a set
+of reads is consistent. ``CTRL.SNAPSHOT_CLEAR`` takes the snapshot and clears
+the counters in the same clock. An event in that clock is counted in the new
+period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Counter
+   * - 0x100 + 8l
+     - CORR_ONES[l], bits of logical core l output as one that the decoder
+       flipped
+   * - 0x120 + 8l
+     - CORR_ZEROS[l], bits of logical core l output as zero that the decoder
+       flipped
+   * - 0x140
+     - BLOCKS_DECODED, blocks drained
+   * - 0x148
+     - BLOCKS_UNCORRECTABLE, blocks drained flagged
+   * - 0x150
+     - SKEW_OVERFLOWS
+   * - 0x158
+     - RESYNCS
+   * - 0x160
+     - OUT_TRUNCATIONS
+   * - 0x168
+     - OUT_DROPPED_BEATS
+   * - 0x170
+     - FRAMES_OUT, frames sent with tlast
+   * - 0x180 + 8t
+     - BER_MARGIN[t], subset values below BER_EDGE
+   * - 0x1C0
+     - BER_SAMPLES, subset values counted per tributary
+
+Resets
+------
+
+Both resets are synchronous and in the one clock domain. They can be asserted
+alone or together.
+
+``presetn`` low resets every register to its reset value, both the shadow and
+the active configuration, the counters and the interrupts. It holds ``pready``
+low, so no APB transfer completes, and it empties the output FIFO and holds
+``m_axis_tvalid`` low. After ``presetn`` rises, the output stage discards
+beats until the first beat of a frame arrives (each counted in
+``OUT_DROPPED_BEATS``), so the sink sees only whole frames. An APB transfer
+can start in the first clock after ``presetn`` rises.
+
+``rst_n`` low resets the datapath from the combiners to the deframer and keeps
+the registers, including the counters. While it is low the sample inputs are
+ignored and no block enters the output FIFO. A beat the output stage is
+offering stays offered until it is accepted, and the FIFO contents are sent.
+When a frame was open in the FIFO, the output stage appends a closing beat
+(zero data, all bytes kept, ``tlast`` and both ``tuser`` bits set) before any
+later frame. After ``rst_n`` rises, samples are taken in the first clock and
+lanes must lock again.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one clock
+     - Outcome
+   * - APB write of a shadow field and the apply load
+     - the load takes the old value, the write lands in the shadow
+   * - write-one-to-clear and a new event of one interrupt bit
+     - the bit stays set
+   * - counter snapshot-and-clear and an increment
+     - the increment lands in the new period
+   * - several updates of one syndrome entry (own, crossing, fill)
+     - all land, by XOR
+   * - two flips of one bit
+     - cannot happen, see Arbitration rule 3
+   * - fill of a slot and a flip of that slot
+     - cannot happen, a slot is filled only after its drain has read it
+   * - CTRL.RESYNC and an automatic resynchronization
+     - one resynchronization

@@ -1,0 +1,15 @@
+// Row writes from the interleaver into the window and syndrome store.
+interface cfec_fill_if;
+  import cfec_pkg::*;
+
+  logic valid;
+  soft_t [ROWS_PER_WRITE-1:0][N-1:0] rows;  // rows[i][c]: row write_index*ROWS_PER_WRITE+i, column c
+  logic [3:0] write_index;  // 0 to 15 within the block
+  logic block_start;  // write_index is 0
+  logic frame_start;  // first write of a frame
+  logic erased;  // any bit of this write is erased or substituted
+  logic discontinuity;  // first write of a frame after a resynchronization
+
+  modport source(output valid, rows, write_index, block_start, frame_start, erased, discontinuity);
+  modport sink(input valid, rows, write_index, block_start, frame_start, erased, discontinuity);
+endinterface

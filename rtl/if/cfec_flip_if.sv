@@ -1,0 +1,14 @@
+// Committed flips from the arbiter into the window flip planes; they land at the clock edge.
+interface cfec_flip_if;
+  import cfec_pkg::*;
+
+  localparam int PORTS = BANKS * 2 * COMMIT_BUDGET;
+
+  logic [PORTS-1:0] valid;
+  slot_t [PORTS-1:0] slot;
+  row_t [PORTS-1:0] row;
+  row_t [PORTS-1:0] column;
+
+  modport arbiter(output valid, slot, row, column);
+  modport window(input valid, slot, row, column);
+endinterface
