@@ -1,0 +1,147 @@
+Design review
+=============
+
+The plan was read by reviewers who had no part in it, with only the
+requirements and the plan in hand. They worked concrete cases through it and
+reported faults they could show. A second reading of the plan added the cases
+from R10 on. Each row gives the failing case, its severity, the fix in the
+plan or the specification, and the test or run that covers it. The last column
+says whether that test has been run on the design and what it gave.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 28 20 10
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - R1
+     - Seven syndrome stores at a shift. The retiring pair-0 store still takes
+       late commits when it would have to become the next column accumulator,
+       so either its zero check sees fill data or column syndromes are lost.
+     - serious
+     - Eight stores. The retiring store stays out of the rotation for one
+       interval, is checked at slot 10 and cleared, then becomes the column
+       accumulator.
+     - decoder testbench, noiseless back-to-back blocks with no flags; store
+       invariant assertion across shifts
+     - not run yet
+   * - R2
+     - Stale decodes flip one bit twice. A late crossing update lets a
+       neighbour bank correct the same single error again, and a row with
+       three errors freed by single-error columns oscillates.
+     - serious
+     - A decode is dropped when its entry is updated between its read and its
+       commit, and the same-slot rule drops the newer bank's decode where two
+       banks meet.
+     - decoder testbench, late crossing update and three-error row cases;
+       assertion that no position is flipped twice by overlapping decodes
+     - not run yet
+   * - R3
+     - Flips into W0 in its last interval go unchecked. A pair-0 decode
+       completes four errors of W1's row by flipping two bits of W0, whose
+       other pair has retired, and W0 leaves unflagged and wrong.
+     - serious
+     - The crossing update of a bank 0 column-part flip is discarded and the
+       flip flags W0.
+     - decoder testbench, four errors in W1's row; every unflagged block equals
+       the payload in long noisy runs
+     - not run yet
+   * - R4
+     - A lane that locks late within the skew limit is excluded for good,
+       because the read side was timed to the other lanes.
+     - serious
+     - A locked lane that cannot be served while the spread is within the
+       limit makes the deskew resynchronize behind it. Only a spread beyond
+       the limit is an overflow.
+     - deskew unit test, late lane at maximum skew in both modulations
+     - not run yet
+   * - R5
+     - Datapath reset cuts an output frame, and the sink appends the next frame
+       to the open one.
+     - serious
+     - The output stage belongs to presetn. An offered beat is held until
+       accepted, and a frame left open is closed with a tlast beat carrying the
+       truncation flag.
+     - output unit test, rst_n with tready low mid-frame and an access in the
+       first clock after each reset
+     - not run yet
+   * - R6
+     - The reduced build's window alone is about 80,000 cells, past the point
+       where layout must be split.
+     - serious
+     - The window is one module per slot plus a rotation crossbar, and the
+       layout takes the reduced build module by module where needed.
+     - make synth on the reduced build, cells per module
+     - not run yet
+   * - R7
+     - The proof build does not elaborate at N = 8, because a row needs 9
+       parity bits in 8 columns.
+     - minor
+     - The proof build is the window memory and syndrome store alone, fed one
+       whole row per write, and proves the store invariant only.
+     - make formal at 8 by 8
+     - not run yet
+   * - R8
+     - With three cores a block is 21.33 clocks, so blocks cannot all start on
+       data clocks.
+     - minor
+     - Blocks start on row-write boundaries after the gearbox.
+     - interleaver unit test, three-core map
+     - not run yet
+   * - R9
+     - With a budget of one flip per half, a decode needing two flips in one
+       half never commits.
+     - minor
+     - COMMIT_BUDGET is at least 2. The RTL uses 4, pending the sweep.
+     - make sweep, budgets 2, 4 and unlimited
+     - not run yet
+   * - R10
+     - The next read of an entry clears a touched flag before a stale decode
+       of that entry commits, when the read-to-commit depth (10 slots) exceeds
+       the read period (8 slots), so the second decode flips the corrected bit
+       back.
+     - serious
+     - No touched flag. Each decode in flight is stale once any update of its
+       entry lands between its read and its commit, and nothing clears that.
+     - decoder testbench, one error read twice 8 slots apart
+     - not run yet
+   * - R11
+     - An apply or a resynchronization in mid-frame leaves frames of five or
+       four and a half blocks, and the output frames stay offset from the line
+       frames on good payload.
+     - serious
+     - Apply and resynchronization take effect only at read-side frame
+       boundaries, the read side never stops inside a frame, and the
+       frame-start mark is carried through the window to the deframer.
+     - top-level test, modulation change through the shadow registers under
+       traffic
+     - not built yet
+   * - R12
+     - The three-core map with the row counted within the block asks 1,032
+       segments of one tributary per frame and 1,020 of another.
+     - serious
+     - The row r' counts through the frame, 0 to 6N-1, so every tributary
+       gives exactly 1,024 segments per frame and every three writes balance.
+     - interleaver unit test, three-core map at both sizes
+     - not run yet
+   * - R13
+     - After presetn alone, the stream restarts in the middle of a frame and
+       the freshly reset sink takes it as a whole frame.
+     - serious
+     - After presetn the output stage discards beats until the first beat of a
+       frame, and counts them.
+     - output unit test, presetn alone mid-frame
+     - not run yet
+   * - R14
+     - A lane that was latest relocks at a smaller skew, the read side still
+       trails it by the old skew, and latency stays about 34 clocks above the
+       limit with three cores in 16QAM.
+     - serious
+     - The read side also resynchronizes at a frame boundary when every usable
+       lane is more than READ_MARGIN + 8 clocks ahead of it.
+     - deskew unit test, latest lane relocks earlier
+     - not run yet
