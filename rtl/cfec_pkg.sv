@@ -54,6 +54,16 @@ package cfec_pkg;
   localparam int DECODE_DEPTH = 10;  // read-to-commit depth in slots
   localparam int COMMIT_BUDGET = 4;  // row-part and column-part flips per bank per slot
 
+  // Flip port order: flip j of bank b is on port (2b + part) * COMMIT_BUDGET + j,
+  // with the row-part flips (bits of W(b+1)) before the column-part flips (bits of W(b)).
+  localparam int FLIP_ROW_PART = 0;
+  localparam int FLIP_COLUMN_PART = 1;
+  localparam int FLIP_PORTS = BANKS * 2 * COMMIT_BUDGET;
+
+  function automatic int flip_port(input int bank, input int part, input int index);
+    return (2 * bank + part) * COMMIT_BUDGET + index;
+  endfunction
+
   // Output stream
   localparam int TDATA_W = N * N / 16;
   localparam int TKEEP_W = TDATA_W / 8;

@@ -2,6 +2,8 @@
 interface cfec_flip_if;
   import cfec_pkg::*;
 
+  // Ports are ordered by bank and part, see flip_port() in the package. All
+  // flips of one clock come from decodes read in one slot, so they share a tile.
   localparam int PORTS = BANKS * 2 * COMMIT_BUDGET;
 
   logic [PORTS-1:0] valid;
