@@ -42,6 +42,11 @@ package cfec_pkg;
   localparam int MAG_W = 2;
   localparam int SOFT_W = 1 + MAG_W;
 
+  // Quantizer thresholds on the sample amplitude, saturated at the top
+  localparam int THRESHOLD_W = 8;
+  localparam int THRESHOLDS = 3;
+  localparam int QUANT_DELAY = 10;  // port to quantizer compare, in clocks
+
   // Window and decoder
   localparam int SLOTS = 8;
   localparam int SLOT_W = 3;
