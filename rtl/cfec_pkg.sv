@@ -146,6 +146,27 @@ package cfec_pkg;
     return {1'b1, s3, s1};
   endfunction
 
+  // Contributions of every position, stepped by alpha and alpha^3 so the
+  // table costs one pass
+  typedef synd_t [CW_LEN-1:0] synd_table_t;
+
+  function automatic synd_table_t build_position_syndromes();
+    synd_table_t table_out;
+    gf_t s1;
+    gf_t s3;
+    s1 = gf_t'(1);
+    s3 = gf_t'(1);
+    table_out[CW_LEN-1] = {1'b1, {(2 * M) {1'b0}}};
+    for (int position = CW_LEN - 2; position >= 0; position--) begin
+      table_out[position] = {1'b1, s3, s1};
+      s1 = gf_mul_alpha(s1);
+      s3 = gf_mul_alpha(gf_mul_alpha(gf_mul_alpha(s3)));
+    end
+    return table_out;
+  endfunction
+
+  localparam synd_table_t POSITION_SYNDROMES = build_position_syndromes();
+
   // SHARED TYPES
   typedef logic [SOFT_W-1:0] soft_t;
   typedef logic [SLOT_W-1:0] slot_t;
