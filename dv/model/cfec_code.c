@@ -78,6 +78,10 @@ static int minimal_poly(const cfec_code_t *code, int k, uint8_t *coeff) {
   return degree;
 }
 
+unsigned long cfec_code_size(void) {
+  return sizeof(cfec_code_t);
+}
+
 int cfec_code_init(cfec_code_t *code, int n) {
   int m;
 

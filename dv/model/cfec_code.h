@@ -42,6 +42,9 @@ typedef struct cfec_decision {
   int position[2];   /* increasing order */
 } cfec_decision_t;
 
+/* Bytes to allocate for a cfec_code_t, for callers that cannot see it */
+unsigned long cfec_code_size(void);
+
 /* Set up the code for block side n (128, 32 or 8). Returns 0, or -1 for an
    unsupported size. */
 int cfec_code_init(cfec_code_t *code, int n);
