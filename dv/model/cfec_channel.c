@@ -1,0 +1,459 @@
+#include "cfec_channel.h"
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+/* RANDOM NUMBERS */
+static uint64_t splitmix(uint64_t *state) {
+  uint64_t z = (*state += 0x9E3779B97F4A7C15ull);
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+  return z ^ (z >> 31);
+}
+
+void cfec_random_seed(cfec_random_t *random, const char *name, const char *stream) {
+  uint64_t hash = 0xCBF29CE484222325ull;
+  for (const char *c = name; *c; c++) hash = (hash ^ (uint8_t)*c) * 0x100000001B3ull;
+  hash = (hash ^ '/') * 0x100000001B3ull;
+  for (const char *c = stream; *c; c++) hash = (hash ^ (uint8_t)*c) * 0x100000001B3ull;
+  for (int k = 0; k < 4; k++) random->state[k] = splitmix(&hash);
+}
+
+static uint64_t rotate(uint64_t x, int k) { return (x << k) | (x >> (64 - k)); }
+
+uint64_t cfec_random_next(cfec_random_t *random) {
+  uint64_t *s = random->state;
+  uint64_t result = rotate(s[1] * 5, 7) * 9;
+  uint64_t t = s[1] << 17;
+  s[2] ^= s[0];
+  s[3] ^= s[1];
+  s[1] ^= s[2];
+  s[0] ^= s[3];
+  s[2] ^= t;
+  s[3] = rotate(s[3], 45);
+  return result;
+}
+
+double cfec_random_uniform(cfec_random_t *random) {
+  return (double)(cfec_random_next(random) >> 11) * (1.0 / 9007199254740992.0);
+}
+
+double cfec_random_gaussian(cfec_random_t *random) {
+  double u1 = cfec_random_uniform(random);
+  double u2 = cfec_random_uniform(random);
+  if (u1 < 1e-300) u1 = 1e-300;
+  return sqrt(-2.0 * log(u1)) * cos(6.283185307179586 * u2);
+}
+
+/* CASE FILES */
+void cfec_case_defaults(cfec_case_t *spec) {
+  memset(spec, 0, sizeof(*spec));
+  strcpy(spec->name, "default");
+  strcpy(spec->seed, "default");
+  spec->n = 32;
+  spec->modulation = CFEC_QPSK;
+  spec->cores = 4;
+  spec->noiseless = 1;
+  spec->es_n0_db = 20.0;
+  for (int p = 0; p < CFEC_CORES; p++) spec->port_core[p] = p;
+  spec->enhancement = 64;
+  spec->clocks = 4000;
+  spec->dead_port = -1;
+  spec->slip_port = -1;
+  spec->switch_frame = -1;
+  spec->datapath_reset_clock = -1;
+  spec->interface_reset_clock = -1;
+  cfec_config_reset(&spec->config);
+}
+
+static int parse_ints(const char *text, int *values, int count) {
+  int parsed = 0;
+  char *end;
+  while (parsed < count) {
+    long value = strtol(text, &end, 0);
+    if (end == text) break;
+    values[parsed++] = (int)value;
+    text = end;
+  }
+  return parsed;
+}
+
+int cfec_case_load(cfec_case_t *spec, const char *path) {
+  FILE *file = fopen(path, "r");
+  char line[256];
+  int errors = 0;
+
+  if (!file) {
+    fprintf(stderr, "cfec_case: cannot open %s\n", path);
+    return -1;
+  }
+  cfec_case_defaults(spec);
+  while (fgets(line, sizeof(line), file)) {
+    char key[64];
+    char value[192];
+    char *hash = strchr(line, '#');
+    if (hash) *hash = 0;
+    if (sscanf(line, "%63s %191[^\n]", key, value) < 2) continue;
+    int number = (int)strtol(value, NULL, 0);
+    cfec_config_t *config = &spec->config;
+
+    if (!strcmp(key, "name")) snprintf(spec->name, sizeof(spec->name), "%s", value);
+    else if (!strcmp(key, "seed")) snprintf(spec->seed, sizeof(spec->seed), "%s", value);
+    else if (!strcmp(key, "n")) spec->n = number;
+    else if (!strcmp(key, "modulation")) spec->modulation = strstr(value, "16") ? CFEC_16QAM : CFEC_QPSK;
+    else if (!strcmp(key, "cores")) spec->cores = number;
+    else if (!strcmp(key, "es_n0_db")) { spec->es_n0_db = atof(value); spec->noiseless = 0; }
+    else if (!strcmp(key, "core_correlation")) spec->core_correlation = atof(value);
+    else if (!strcmp(key, "skew")) errors += parse_ints(value, spec->skew, 4) != 4;
+    else if (!strcmp(key, "port_core")) errors += parse_ints(value, spec->port_core, 4) != 4;
+    else if (!strcmp(key, "enhancement")) spec->enhancement = number;
+    else if (!strcmp(key, "enhancement_swing")) spec->enhancement_swing = number;
+    else if (!strcmp(key, "valid_gap_percent")) spec->valid_gap_percent = number;
+    else if (!strcmp(key, "clocks")) spec->clocks = number;
+    else if (!strcmp(key, "dead_port")) spec->dead_port = number;
+    else if (!strcmp(key, "dead_clock")) spec->dead_clock = number;
+    else if (!strcmp(key, "slip_port")) spec->slip_port = number;
+    else if (!strcmp(key, "slip_clock")) spec->slip_clock = number;
+    else if (!strcmp(key, "slip_symbols")) spec->slip_symbols = number;
+    else if (!strcmp(key, "switch_frame")) spec->switch_frame = number;
+    else if (!strcmp(key, "switch_modulation")) spec->switch_modulation = strstr(value, "16") ? CFEC_16QAM : CFEC_QPSK;
+    else if (!strcmp(key, "switch_cores")) spec->switch_cores = number;
+    else if (!strcmp(key, "backpressure_percent")) spec->backpressure_percent = number;
+    else if (!strcmp(key, "datapath_reset_clock")) spec->datapath_reset_clock = number;
+    else if (!strcmp(key, "interface_reset_clock")) spec->interface_reset_clock = number;
+    else if (!strcmp(key, "expect_truncation")) spec->expect_truncation = number;
+    else if (!strcmp(key, "core_en")) config->core_enable = number;
+    else if (!strcmp(key, "gate_en")) config->gate_enable = number;
+    else if (!strcmp(key, "aw_tol")) config->aw_tolerance = number;
+    else if (!strcmp(key, "lock_cnt")) config->lock_count = number;
+    else if (!strcmp(key, "unlock_cnt")) config->unlock_count = number;
+    else if (!strcmp(key, "id_persist")) config->id_persist = number;
+    else if (!strcmp(key, "read_margin")) config->read_margin = number;
+    else if (!strcmp(key, "lost_frames")) config->lost_frames = number;
+    else if (!strcmp(key, "rel_thr")) config->reliability_threshold = number;
+    else if (!strcmp(key, "ewma_shift")) config->ewma_shift = number;
+    else if (!strcmp(key, "ber_edge")) config->ber_edge = number;
+    else if (!strcmp(key, "fault_level")) config->fault_level = number;
+    else if (!strcmp(key, "fault_enter")) config->fault_enter = number;
+    else if (!strcmp(key, "fault_exit")) config->fault_exit = number;
+    else {
+      fprintf(stderr, "cfec_case: %s: unknown key %s\n", path, key);
+      errors++;
+    }
+  }
+  fclose(file);
+  spec->config.modulation = spec->modulation;
+  return errors ? -1 : 0;
+}
+
+/* TRANSMIT FRAMES */
+static void stream_reserve(cfec_tx_stream_t *stream, long length) {
+  if (length <= stream->capacity) return;
+  while (stream->capacity < length) stream->capacity = stream->capacity ? 2 * stream->capacity : 65536;
+  stream->symbol = realloc(stream->symbol, (size_t)stream->capacity);
+  stream->modulation = realloc(stream->modulation, (size_t)stream->capacity);
+  stream->emitted = realloc(stream->emitted, sizeof(int32_t) * (size_t)stream->capacity);
+}
+
+static void put_overhead_word(uint8_t *symbols, uint64_t word) {
+  for (int i = 0; i < 16; i++) {
+    for (int j = 0; j < 4; j++) symbols[i] |= (uint8_t)(((word >> (4 * i + j)) & 1) << (2 * j));
+  }
+}
+
+static void generate_frame(cfec_channel_t *channel) {
+  const cfec_geometry_t *geometry = &channel->geometry;
+  const cfec_case_t *spec = &channel->spec;
+  int n = geometry->n;
+  int f = channel->frame_total;
+  int switched = spec->switch_frame >= 0 && f >= spec->switch_frame;
+  int modulation = switched ? spec->switch_modulation : spec->modulation;
+  int cores = switched ? spec->switch_cores : spec->cores;
+  int data_clocks = cfec_data_clocks(cores);
+  int frame_bits = CFEC_BLOCKS_PER_FRAME * n * geometry->payload_bits;
+  int overhead = cfec_overhead_symbols(modulation);
+  int per_clock = cfec_symbols_per_clock(geometry, modulation);
+  long frame_symbols = cfec_frame_symbols(geometry, modulation, cores);
+  const cfec_interleave_map_t *map = &channel->map[cores == 3];
+  uint8_t *rows = malloc((size_t)(CFEC_BLOCKS_PER_FRAME * n * n));
+  uint8_t *trib_stream = malloc((size_t)(CFEC_TRIBS * data_clocks * geometry->trib_bits));
+  cfec_tx_frame_t *frame;
+
+  if (channel->frame_total == channel->frame_capacity) {
+    channel->frame_capacity = channel->frame_capacity ? 2 * channel->frame_capacity : 64;
+    channel->frames = realloc(channel->frames,
+                              sizeof(cfec_tx_frame_t) * (size_t)channel->frame_capacity);
+  }
+  frame = &channel->frames[channel->frame_total++];
+  frame->modulation = modulation;
+  frame->cores = cores;
+  frame->start = channel->stream[0].length;
+  frame->payload = malloc((size_t)frame_bits);
+
+  /* Payload and staircase encoding */
+  for (int q = 0; q < frame_bits; q++) {
+    frame->payload[q] = (uint8_t)(cfec_random_next(&channel->payload_random) >> 63);
+  }
+  for (int b = 0; b < CFEC_BLOCKS_PER_FRAME; b++) {
+    uint8_t *block = rows + b * n * n;
+    cfec_encode_block(&channel->code, channel->have_previous ? channel->previous_block : NULL,
+                      frame->payload + b * n * geometry->payload_bits, block);
+    memcpy(channel->previous_block, block, (size_t)(n * n));
+    channel->have_previous = 1;
+  }
+
+  /* Interleaver inverse into tributary streams */
+  int stream_bits = data_clocks * geometry->trib_bits;
+  for (int position = 0; position < CFEC_BLOCKS_PER_FRAME * n * n; position++) {
+    trib_stream[map->tributary[position] * stream_bits + map->index[position]] = rows[position];
+  }
+
+  /* Framing and mapping per logical core */
+  for (int core = 0; core < CFEC_CORES; core++) {
+    cfec_tx_stream_t *stream = &channel->stream[core];
+    long base = stream->length;
+    uint8_t *symbols;
+
+    stream_reserve(stream, base + frame_symbols);
+    symbols = stream->symbol + base;
+    memset(symbols, 0, (size_t)frame_symbols);
+    memset(stream->modulation + base, modulation, (size_t)frame_symbols);
+    for (long s = 0; s < frame_symbols; s++) stream->emitted[base + s] = -1;
+    stream->length = base + frame_symbols;
+
+    if (core >= cores) {
+      for (long s = 0; s < frame_symbols; s++) {
+        symbols[s] = (uint8_t)(cfec_random_next(&channel->line_random) & 0xFF);
+        if (modulation == CFEC_QPSK) symbols[s] &= 0x55;
+      }
+      continue;
+    }
+
+    put_overhead_word(symbols, CFEC_ALIGN_WORD);
+    put_overhead_word(symbols + 16, cfec_marker_encode(core, modulation, cores == 3, f));
+
+    for (int d = 0; d < data_clocks; d++) {
+      uint8_t *clock_symbols = symbols + overhead + d * per_clock;
+      for (int b = 0; b < geometry->core_bits; b++) {
+        int polarization = b / geometry->trib_bits;
+        int j = b % geometry->trib_bits;
+        int symbol, component, bit;
+        int value = trib_stream[(2 * core + polarization) * stream_bits +
+                                d * geometry->trib_bits + j];
+        cfec_clock_word_position(geometry, modulation, b, &symbol, &component, &bit);
+        clock_symbols[symbol] |= (uint8_t)(value << (2 * component + bit));
+      }
+    }
+  }
+
+  free(rows);
+  free(trib_stream);
+}
+
+/* SETUP */
+int cfec_channel_init(cfec_channel_t *channel, const cfec_case_t *spec) {
+  double correlation = spec->core_correlation;
+  double matrix[CFEC_CORES][CFEC_CORES];
+
+  memset(channel, 0, sizeof(*channel));
+  channel->spec = *spec;
+  if (cfec_code_init(&channel->code, spec->n)) return -1;
+  cfec_geometry_init(&channel->geometry, spec->n);
+  if (cfec_interleave_map_init(&channel->map[0], spec->n, 4)) return -1;
+  if (cfec_interleave_map_init(&channel->map[1], spec->n, 3)) return -1;
+  cfec_random_seed(&channel->payload_random, spec->seed, "payload");
+  cfec_random_seed(&channel->noise_random, spec->seed, "noise");
+  cfec_random_seed(&channel->line_random, spec->seed, "line");
+  channel->previous_block = calloc((size_t)(spec->n * spec->n), 1);
+
+  for (int p = 0; p < CFEC_CORES; p++) channel->pointer[p] = -spec->skew[p];
+  for (int t = 0; t < CFEC_TRIBS; t++) channel->factor[t] = spec->enhancement;
+
+  /* Core correlation, Cholesky factor */
+  for (int i = 0; i < CFEC_CORES; i++) {
+    for (int j = 0; j < CFEC_CORES; j++) matrix[i][j] = i == j ? 1.0 : correlation;
+  }
+  for (int i = 0; i < CFEC_CORES; i++) {
+    for (int j = 0; j <= i; j++) {
+      double sum = matrix[i][j];
+      for (int k = 0; k < j; k++) sum -= channel->cholesky[i][k] * channel->cholesky[j][k];
+      channel->cholesky[i][j] = i == j ? sqrt(sum > 0 ? sum : 0) : sum / channel->cholesky[j][j];
+    }
+  }
+  return 0;
+}
+
+void cfec_channel_free(cfec_channel_t *channel) {
+  for (int f = 0; f < channel->frame_total; f++) free(channel->frames[f].payload);
+  free(channel->frames);
+  for (int c = 0; c < CFEC_CORES; c++) {
+    free(channel->stream[c].symbol);
+    free(channel->stream[c].modulation);
+    free(channel->stream[c].emitted);
+  }
+  cfec_interleave_map_free(&channel->map[0]);
+  cfec_interleave_map_free(&channel->map[1]);
+  free(channel->previous_block);
+  memset(channel, 0, sizeof(*channel));
+}
+
+void cfec_channel_restart_groups(cfec_channel_t *channel) { channel->group_position = 0; }
+
+const uint8_t *cfec_channel_payload(const cfec_channel_t *channel, int frame) {
+  if (frame < 0 || frame >= channel->frame_total) return NULL;
+  return channel->frames[frame].payload;
+}
+
+int cfec_channel_frame_total(const cfec_channel_t *channel) { return channel->frame_total; }
+
+long cfec_channel_block_sent(const cfec_channel_t *channel, int frame, int block) {
+  const cfec_geometry_t *geometry = &channel->geometry;
+  const cfec_tx_frame_t *tx;
+  int n = geometry->n;
+  int last_clock = 0;
+  long latest = -1;
+
+  if (frame < 0 || frame >= channel->frame_total) return -1;
+  tx = &channel->frames[frame];
+
+  /* Last data clock that feeds the block */
+  const cfec_interleave_map_t *map = &channel->map[tx->cores == 3];
+  for (int position = block * n * n; position < (block + 1) * n * n; position++) {
+    int clock = map->index[position] / geometry->trib_bits;
+    if (clock > last_clock) last_clock = clock;
+  }
+
+  long symbol = tx->start + cfec_overhead_symbols(tx->modulation) +
+                (long)(last_clock + 1) * cfec_symbols_per_clock(geometry, tx->modulation) - 1;
+  for (int core = 0; core < tx->cores; core++) {
+    const cfec_tx_stream_t *stream = &channel->stream[core];
+    if (symbol >= stream->length || stream->emitted[symbol] < 0) return -1;
+    if (stream->emitted[symbol] > latest) latest = stream->emitted[symbol];
+  }
+  return latest;
+}
+
+/* LINE */
+static int level(int modulation, int bits) {
+  static const int qam[4] = {32, 96, -32, -96};  /* index b0*2+b1 */
+  if (modulation == CFEC_16QAM) return qam[((bits & 1) << 1) | ((bits >> 1) & 1)];
+  return (bits & 1) ? -64 : 64;
+}
+
+static int8_t quantize(double value) {
+  double rounded = floor(value + 0.5);
+  if (rounded > 127) rounded = 127;
+  if (rounded < -128) rounded = -128;
+  return (int8_t)rounded;
+}
+
+static double noise_sigma(const cfec_case_t *spec, int modulation) {
+  double symbol_energy = modulation == CFEC_16QAM ? 10240.0 : 8192.0;
+  return sqrt(symbol_energy / (2.0 * pow(10.0, spec->es_n0_db / 10.0)));
+}
+
+void cfec_channel_next(cfec_channel_t *channel, cfec_channel_clock_t *out) {
+  const cfec_case_t *spec = &channel->spec;
+  const cfec_geometry_t *geometry = &channel->geometry;
+  int lanes = geometry->lanes;
+  int half = lanes / 2;
+  int clean_i[CFEC_CORES][CFEC_MAX_LANES];
+  int clean_q[CFEC_CORES][CFEC_MAX_LANES];
+  int used[CFEC_CORES][CFEC_MAX_LANES];
+  int modulation_of[CFEC_CORES];
+  long clock = channel->clock++;
+
+  memset(out, 0, sizeof(*out));
+  out->valid = (int)(cfec_random_next(&channel->line_random) % 100) >= spec->valid_gap_percent;
+
+  /* Idle clocks carry junk that must be ignored */
+  if (!out->valid) {
+    for (int c = 0; c < CFEC_CORES; c++) {
+      for (int l = 0; l < lanes; l++) {
+        out->in_i[c][l] = (int8_t)cfec_random_next(&channel->line_random);
+        out->in_q[c][l] = (int8_t)cfec_random_next(&channel->line_random);
+      }
+    }
+    for (int t = 0; t < CFEC_TRIBS; t++) out->factor[t] = channel->factor[t];
+    return;
+  }
+
+  /* Enhancement factors per group */
+  if (channel->group_position == 0) {
+    out->strobe = 1;
+    for (int t = 0; t < CFEC_TRIBS; t++) {
+      int factor = spec->enhancement;
+      if (spec->enhancement_swing > 0) {
+        factor += (int)(cfec_random_next(&channel->line_random) %
+                        (uint64_t)(2 * spec->enhancement_swing + 1)) -
+                  spec->enhancement_swing;
+      }
+      if (factor < 16) factor = 16;
+      if (factor > 255) factor = 255;
+      channel->factor[t] = factor;
+    }
+  }
+  channel->group_position = (channel->group_position + 1) % 16;
+  for (int t = 0; t < CFEC_TRIBS; t++) out->factor[t] = channel->factor[t];
+
+  /* Clean samples per port */
+  for (int p = 0; p < CFEC_CORES; p++) {
+    cfec_tx_stream_t *stream = &channel->stream[spec->port_core[p]];
+    int modulation;
+    int per_clock;
+
+    if (p == spec->slip_port && clock == spec->slip_clock) channel->pointer[p] += spec->slip_symbols;
+    while (stream->length < channel->pointer[p] + CFEC_MAX_LANES) generate_frame(channel);
+
+    modulation = channel->pointer[p] >= 0 ? stream->modulation[channel->pointer[p]]
+                                          : stream->modulation[0];
+    per_clock = cfec_symbols_per_clock(geometry, modulation);
+    modulation_of[p] = modulation;
+
+    for (int l = 0; l < lanes; l++) {
+      clean_i[p][l] = (int8_t)cfec_random_next(&channel->line_random);
+      clean_q[p][l] = (int8_t)cfec_random_next(&channel->line_random);
+      used[p][l] = 0;
+    }
+    for (int i = 0; i < per_clock; i++) {
+      long index = channel->pointer[p] + i;
+      int bits = index >= 0 ? stream->symbol[index]
+                            : (int)(cfec_random_next(&channel->line_random) & 0x55);
+      int components[4];
+      for (int j = 0; j < 4; j++) components[j] = level(modulation, (bits >> (2 * j)) & 3);
+      clean_i[p][i] = components[0];
+      clean_q[p][i] = components[1];
+      clean_i[p][half + i] = components[2];
+      clean_q[p][half + i] = components[3];
+      used[p][i] = used[p][half + i] = 1;
+      if (index >= 0 && stream->emitted[index] < 0) stream->emitted[index] = (int32_t)clock;
+    }
+    channel->pointer[p] += per_clock;
+  }
+
+  /* Correlated noise and the dead port */
+  for (int l = 0; l < lanes; l++) {
+    for (int component = 0; component < 2; component++) {
+      double z[CFEC_CORES];
+      for (int c = 0; c < CFEC_CORES; c++) {
+        z[c] = spec->noiseless ? 0.0 : cfec_random_gaussian(&channel->noise_random);
+      }
+      for (int p = 0; p < CFEC_CORES; p++) {
+        int clean = component ? clean_q[p][l] : clean_i[p][l];
+        double noise = 0.0;
+        if (used[p][l] && !spec->noiseless) {
+          int t = 2 * p + (l >= half);
+          double scale = noise_sigma(spec, modulation_of[p]) * sqrt(channel->factor[t] / 64.0);
+          for (int k = 0; k <= p; k++) noise += channel->cholesky[p][k] * z[k];
+          noise *= scale;
+        }
+        int8_t sample = quantize(clean + noise);
+        if (p == spec->dead_port && clock >= spec->dead_clock) sample = 0;
+        if (component) out->in_q[p][l] = sample;
+        else out->in_i[p][l] = sample;
+      }
+    }
+  }
+}

@@ -1,0 +1,130 @@
+#ifndef CFEC_CHANNEL_H
+#define CFEC_CHANNEL_H
+
+#include <stdint.h>
+
+#include "cfec_code.h"
+#include "cfec_front_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* RANDOM NUMBERS */
+typedef struct cfec_random {
+  uint64_t state[4];
+} cfec_random_t;
+
+void cfec_random_seed(cfec_random_t *random, const char *name, const char *stream);
+uint64_t cfec_random_next(cfec_random_t *random);
+double cfec_random_uniform(cfec_random_t *random);
+double cfec_random_gaussian(cfec_random_t *random);
+
+/* CASE */
+typedef struct cfec_case {
+  char name[64];
+  char seed[64];
+  int n;
+  int modulation;
+  int cores;
+  double es_n0_db;             /* noise off when noiseless */
+  int noiseless;
+  double core_correlation;     /* between every two cores */
+  int skew[CFEC_CORES];        /* DP symbols of delay on each physical port */
+  int port_core[CFEC_CORES];   /* logical core carried by each port */
+  int enhancement;             /* mean factor, 64 is 1.0 */
+  int enhancement_swing;       /* uniform spread per group */
+  int valid_gap_percent;
+  long clocks;                 /* length of the run */
+
+  /* Impairments, disabled with -1 */
+  int dead_port;
+  long dead_clock;
+  int slip_port;
+  long slip_clock;
+  int slip_symbols;            /* positive drops symbols, negative repeats */
+  int switch_frame;            /* transmitter frame that takes the new mode */
+  int switch_modulation;
+  int switch_cores;
+
+  /* Testbench controls */
+  int backpressure_percent;
+  long datapath_reset_clock;
+  long interface_reset_clock;
+  int expect_truncation;
+  cfec_config_t config;
+} cfec_case_t;
+
+void cfec_case_defaults(cfec_case_t *spec);
+int cfec_case_load(cfec_case_t *spec, const char *path);
+
+/* CHANNEL */
+typedef struct cfec_tx_frame {
+  int modulation;
+  int cores;
+  long start;                  /* first symbol in every core stream */
+  uint8_t *payload;            /* six blocks of N rows by payload_bits */
+} cfec_tx_frame_t;
+
+typedef struct cfec_tx_stream {
+  uint8_t *symbol;             /* packed b0/b1 of the four components */
+  uint8_t *modulation;
+  int32_t *emitted;            /* clock of first emission, -1 before */
+  long length;
+  long capacity;
+} cfec_tx_stream_t;
+
+typedef struct cfec_channel_clock {
+  int valid;
+  int strobe;
+  int factor[CFEC_TRIBS];
+  int8_t in_i[CFEC_CORES][CFEC_MAX_LANES];
+  int8_t in_q[CFEC_CORES][CFEC_MAX_LANES];
+} cfec_channel_clock_t;
+
+typedef struct cfec_channel {
+  cfec_case_t spec;
+  cfec_code_t code;
+  cfec_geometry_t geometry;
+  cfec_interleave_map_t map[2];  /* four and three cores */
+  cfec_random_t payload_random;
+  cfec_random_t noise_random;
+  cfec_random_t line_random;
+  uint8_t *previous_block;
+  int have_previous;
+
+  cfec_tx_frame_t *frames;
+  int frame_total;
+  int frame_capacity;
+  cfec_tx_stream_t stream[CFEC_CORES];   /* per logical core */
+
+  long clock;
+  long pointer[CFEC_CORES];              /* per port, next symbol */
+  int group_position;                    /* valid clocks into the strobe group */
+  int factor[CFEC_TRIBS];
+  double noise_sigma;
+  double cholesky[CFEC_CORES][CFEC_CORES];
+} cfec_channel_t;
+
+int cfec_channel_init(cfec_channel_t *channel, const cfec_case_t *spec);
+void cfec_channel_free(cfec_channel_t *channel);
+
+/* Next clock of the top's sample inputs */
+void cfec_channel_next(cfec_channel_t *channel, cfec_channel_clock_t *out);
+
+/* Start a new strobe group at the next valid clock, used after rst_n */
+void cfec_channel_restart_groups(cfec_channel_t *channel);
+
+/* Transmitted payload of frame f, or NULL when it was never generated */
+const uint8_t *cfec_channel_payload(const cfec_channel_t *channel, int frame);
+int cfec_channel_frame_total(const cfec_channel_t *channel);
+
+/* Clock in which the last symbol of a block left the latest port, or -1 when
+   some of it has not been sent */
+long cfec_channel_block_sent(const cfec_channel_t *channel, int frame, int block);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
