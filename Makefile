@@ -1,0 +1,75 @@
+SHELL := /bin/bash
+.DEFAULT_GOAL := help
+
+BUILDS := full reduced proof
+
+# TOP MODULES
+# An empty top lints and elaborates every root module of the build
+TOP_full :=
+TOP_reduced :=
+TOP_proof :=
+
+# PLATFORM
+FLOW_HOME ?= /opt/orfs/flow
+PLATFORM_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+MACRO_LIBS := $(wildcard $(PLATFORM_LIBS)/fakeram7_*.lib $(PLATFORM_LIBS)/fakeregfile_*.lib) \
+	$(PLATFORM_LIBS)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+
+TEST_JOBS ?= 2
+TEST_TIMEOUT ?= 900
+TESTS ?=
+
+require = @command -v $(1) >/dev/null || { echo "error: $(1) not found on PATH" >&2; exit 1; }
+
+.PHONY: help lint elab test clean synth pnr formal coverage mutants model \
+	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+help:
+	@echo "make lint       Verilator -Wall and slang on the full, reduced and proof builds"
+	@echo "make elab       Yosys elaboration of each build, failing on latches, loops and bad drivers"
+	@echo "make test       every test in dv/tests.list (TESTS=\"names\" runs a subset)"
+	@echo "make synth      full-size synthesis and timing"
+	@echo "make pnr        place and route in the OpenROAD flow"
+	@echo "make formal     SymbiYosys proofs"
+	@echo "make coverage   line, branch and cover-point coverage"
+	@echo "make mutants    mutant runs against their tests"
+	@echo "make model      Murphi protocol models"
+	@echo "make clean      remove build/"
+
+# LINT
+lint: $(addprefix lint-,$(BUILDS))
+
+# MULTITOP is off only while a build has no top module
+$(addprefix lint-,$(BUILDS)): lint-%:
+	$(call require,verilator)
+	$(call require,slang)
+	verilator --lint-only -Wall $(if $(TOP_$*),--top-module $(TOP_$*),-Wno-MULTITOP) \
+		-f rtl/cfec_$*.f -f rtl/cfec_checkers.f rtl/lint/cfec.vlt
+	slang -q -Werror -f rtl/lint/slang.f $(if $(TOP_$*),--top $(TOP_$*)) \
+		-f rtl/cfec_$*.f -f rtl/cfec_checkers.f
+
+# ELABORATION
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	$(call require,yosys)
+	@test -d $(PLATFORM_LIBS) || { echo "error: no ASAP7 platform in FLOW_HOME=$(FLOW_HOME)" >&2; exit 1; }
+	@mkdir -p build/elab
+	@echo "yosys elaboration of the $* build, log build/elab/$*.log"
+	@yosys -q -l build/elab/$*.log -p "$(foreach lib,$(MACRO_LIBS),read_liberty -lib $(lib);) \
+		read_slang -D SYNTHESIS -f rtl/cfec_$*.f $(if $(TOP_$*),--top $(TOP_$*)); \
+		script scripts/elab.ys"
+
+# TESTS
+test:
+	$(call require,python3)
+	python3 scripts/run_tests.py dv/tests.list --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) \
+		$(if $(TESTS),--only "$(TESTS)")
+
+# LATER TARGETS
+synth pnr formal coverage mutants model:
+	@test -f scripts/$@.sh || { echo "error: make $@ needs scripts/$@.sh, which does not exist yet" >&2; exit 1; }
+	bash scripts/$@.sh
+
+clean:
+	rm -rf build

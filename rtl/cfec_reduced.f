@@ -1,0 +1,21 @@
++define+CFEC_N=32
+rtl/cfec_pkg.sv
+rtl/if/cfec_axis_if.sv
+rtl/if/cfec_block_if.sv
+rtl/if/cfec_candidate_if.sv
+rtl/if/cfec_cfg_if.sv
+rtl/if/cfec_commit_if.sv
+rtl/if/cfec_drain_if.sv
+rtl/if/cfec_fill_if.sv
+rtl/if/cfec_flip_if.sv
+rtl/if/cfec_issue_if.sv
+rtl/if/cfec_lane_if.sv
+rtl/if/cfec_quant_if.sv
+rtl/if/cfec_rel_if.sv
+rtl/if/cfec_soft_if.sv
+rtl/if/cfec_status_if.sv
+rtl/if/cfec_store_ctrl_if.sv
+rtl/if/cfec_window_ctrl_if.sv
+rtl/common/cfec_ram_1p.sv
+rtl/common/cfec_ram_1r1w.sv
+rtl/common/cfec_clock_gate.sv
