@@ -117,17 +117,20 @@ module cfec_bdd_engine_tb;
     end
   endfunction
 
-  always @(posedge clk) begin
-    cycles++;
-    if (cycles > WATCHDOG_CYCLES) begin
-      $error("watchdog: engine test did not finish in %0d cycles", WATCHDOG_CYCLES);
-      $fatal(1, "engine test failed: watchdog");
-    end
-    if (rst_n) begin
-      check_outputs(advance);
-      if (advance) begin
-        history.push_back('{valid: in_valid, syndrome: in_syndrome});
-        edges++;
+  initial begin
+    forever begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > WATCHDOG_CYCLES) begin
+        $error("watchdog: engine test did not finish in %0d cycles", WATCHDOG_CYCLES);
+        $fatal(1, "engine test failed: watchdog");
+      end
+      if (rst_n) begin
+        check_outputs(advance);
+        if (advance) begin
+          history.push_back('{valid: in_valid, syndrome: in_syndrome});
+          edges++;
+        end
       end
     end
   end

@@ -283,44 +283,47 @@ module cfec_engine_bank_tb;
   bit in_reset;
   int reset_left;
 
-  always @(posedge clk) begin
-    cycles++;
-    if (cycles > WATCHDOG_CYCLES) begin
-      $error("watchdog: bank test did not finish in %0d cycles", WATCHDOG_CYCLES);
-      $fatal(1, "bank test failed: watchdog");
-    end
+  initial begin
+    forever begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > WATCHDOG_CYCLES) begin
+        $error("watchdog: bank test did not finish in %0d cycles", WATCHDOG_CYCLES);
+        $fatal(1, "bank test failed: watchdog");
+      end
 
-    if (!in_reset) begin
-      for (int bank = 0; bank < TESTED; bank++)
-      check_bank(bank, edges - CANDIDATE_EDGES, issue.advance);
-      if (issue.advance) edges++;
-    end
+      if (!in_reset) begin
+        for (int bank = 0; bank < TESTED; bank++)
+        check_bank(bank, edges - CANDIDATE_EDGES, issue.advance);
+        if (issue.advance) edges++;
+      end
 
-    if (slots == RESET_SLOT && !in_reset) begin
-      in_reset   = 1'b1;
-      reset_left = 3;
-      rst_n <= 1'b0;
-    end
+      if (slots == RESET_SLOT && !in_reset) begin
+        in_reset   = 1'b1;
+        reset_left = 3;
+        rst_n <= 1'b0;
+      end
 
-    if (in_reset) begin
-      drive_idle();
-      issue.advance <= 1'(reset_left % 2);
-      clock_enable  <= '0;
-      reset_left--;
-      if (reset_left < 0) begin
-        // The first clock after reset is a read slot
-        in_reset = 1'b0;
+      if (in_reset) begin
+        drive_idle();
+        issue.advance <= 1'(reset_left % 2);
+        clock_enable  <= '0;
+        reset_left--;
+        if (reset_left < 0) begin
+          // The first clock after reset is a read slot
+          in_reset = 1'b0;
+          slots++;
+          rst_n <= 1'b1;
+          records.delete();
+          edges = 0;
+          drive_slot();
+        end
+      end else if ($urandom_range(3, 0) == 0) begin
+        drive_idle();
+      end else begin
         slots++;
-        rst_n <= 1'b1;
-        records.delete();
-        edges = 0;
         drive_slot();
       end
-    end else if ($urandom_range(3, 0) == 0) begin
-      drive_idle();
-    end else begin
-      slots++;
-      drive_slot();
     end
   end
 
