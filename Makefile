@@ -4,10 +4,13 @@ SHELL := /bin/bash
 BUILDS := full reduced proof
 
 # TOP MODULES
-# An empty top lints and elaborates every root module of the build
+# While a build has no top, every unit is a root. Lint then allows several
+# roots and interface signals without a driver or a load.
 TOP_full :=
 TOP_reduced :=
 TOP_proof :=
+NO_TOP_VERILATOR := rtl/lint/no_top.vlt
+NO_TOP_SLANG := --allow-toplevel-iface-ports
 
 # PLATFORM
 FLOW_HOME ?= /opt/orfs/flow
@@ -39,13 +42,12 @@ help:
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
 
-# MULTITOP is off only while a build has no top module
 $(addprefix lint-,$(BUILDS)): lint-%:
 	$(call require,verilator)
 	$(call require,slang)
-	verilator --lint-only -Wall $(if $(TOP_$*),--top-module $(TOP_$*),-Wno-MULTITOP) \
+	verilator --lint-only --quiet -Wall $(if $(TOP_$*),--top-module $(TOP_$*),$(NO_TOP_VERILATOR)) \
 		-f rtl/cfec_$*.f -f rtl/cfec_checkers.f rtl/lint/cfec.vlt
-	slang -q -Werror -f rtl/lint/slang.f $(if $(TOP_$*),--top $(TOP_$*)) \
+	slang -q -Werror -f rtl/lint/slang.f $(if $(TOP_$*),--top $(TOP_$*),$(NO_TOP_SLANG)) \
 		-f rtl/cfec_$*.f -f rtl/cfec_checkers.f
 
 # ELABORATION
@@ -57,7 +59,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p build/elab
 	@echo "yosys elaboration of the $* build, log build/elab/$*.log"
 	@yosys -q -l build/elab/$*.log -p "$(foreach lib,$(MACRO_LIBS),read_liberty -lib $(lib);) \
-		read_slang -D SYNTHESIS -f rtl/cfec_$*.f $(if $(TOP_$*),--top $(TOP_$*)); \
+		read_slang -D SYNTHESIS -f rtl/cfec_$*.f $(if $(TOP_$*),--top $(TOP_$*),$(NO_TOP_SLANG)); \
 		script scripts/elab.ys"
 
 # TESTS

@@ -1,12 +1,15 @@
-# Inputs: TEST_NAME, TEST_TOP, TEST_SV (files and -f lists), TEST_C, TEST_DEFINES,
-# TEST_CFLAGS, TEST_FLAGS, TEST_PLUSARGS and SEED
 REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 TEST_MAKEFILE := $(abspath $(firstword $(MAKEFILE_LIST)))
+
+# SETTINGS
+# The including makefile sets TEST_NAME, TEST_TOP and TEST_SV (files and -f
+# lists) and may set TEST_C, TEST_DEFINES, TEST_CFLAGS, TEST_FLAGS and
+# TEST_PLUSARGS. SEED comes from the command line.
 SEED ?= 1
 BUILD_DIR := $(REPO_ROOT)/build/$(TEST_NAME)
 TEST_BINARY := $(BUILD_DIR)/V$(TEST_TOP)
 
-VERILATOR_FLAGS := --binary --timing --assert -Wall -j 2 \
+VERILATOR_FLAGS := --binary --timing --assert -Wall -j 2 --quiet-stats \
 	--x-assign unique --x-initial unique --timescale 1ns/1ps \
 	--top-module $(TEST_TOP) --Mdir $(BUILD_DIR) -CFLAGS -O2 \
 	$(addprefix +define+,$(TEST_DEFINES)) $(TEST_FLAGS) \
