@@ -19,3 +19,6 @@ rtl/if/cfec_window_ctrl_if.sv
 rtl/common/cfec_ram_1p.sv
 rtl/common/cfec_ram_1r1w.sv
 rtl/common/cfec_clock_gate.sv
+rtl/decoder/cfec_gf_pkg.sv
+rtl/decoder/cfec_bdd_engine.sv
+rtl/decoder/cfec_engine_bank.sv
