@@ -17,8 +17,14 @@ static void stream_push(cfec_symbol_stream_t *stream, const cfec_soft_symbol_t *
   stream->length++;
 }
 
+static int produce_frame(cfec_chain_t *chain, int flush);
+
 /* DATAPATH RESET */
+/* Frames whose data had all arrived still leave the design after rst_n falls,
+   so they are finished first. */
 static void restart(cfec_chain_t *chain) {
+  while (chain->synced && produce_frame(chain, 1)) {
+  }
   cfec_tracker_reset(&chain->tracker, chain->n);
   for (int p = 0; p < CFEC_CORES; p++) {
     chain->stream[p].length = 0;
@@ -148,7 +154,7 @@ void cfec_chain_anchor(cfec_chain_t *chain, int frame_count) {
 }
 
 /* READ SIDE AND INTERLEAVER */
-static int produce_frame(cfec_chain_t *chain) {
+static int produce_frame(cfec_chain_t *chain, int flush) {
   const cfec_geometry_t *geometry = &chain->geometry;
   int n = chain->n;
   int cores = cfec_config_cores(&chain->config);
@@ -168,7 +174,7 @@ static int produce_frame(cfec_chain_t *chain) {
   uint8_t reliable[16 * CFEC_MAX_N_FRONT];
 
   /* Wait until every lane that can be in time has written the whole frame */
-  if (chain->valid_clock < chain->read_time + data_clocks + 2) return 0;
+  if (!flush && chain->valid_clock < chain->read_time + data_clocks + 2) return 0;
 
   memset(&read, 0, sizeof(read));
   read.frame_count = chain->next_frame;
@@ -179,6 +185,17 @@ static int produce_frame(cfec_chain_t *chain) {
                                               &record[l])
                                : -1;
     if (l < cores && read.source[l] < 0) chain->substituted_lanes++;
+  }
+  if (flush) {
+    uint8_t soft[CFEC_MAX_N_FRONT * CFEC_MAX_N_FRONT / 64];
+    int erased[CFEC_MAX_N_FRONT * CFEC_MAX_N_FRONT / 64];
+    for (int l = 0; l < cores; l++) {
+      if (read.source[l] >= 0 &&
+          cfec_frame_data_clock(geometry, modulation, &chain->stream[read.source[l]],
+                                record[l]->start, data_clocks - 1, soft, erased) != 0) {
+        return 0;
+      }
+    }
   }
 
   /* Tributary streams */
@@ -286,7 +303,7 @@ void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t
   }
 
   if (!chain->synced) try_sync(chain);
-  while (chain->synced && produce_frame(chain)) {
+  while (chain->synced && produce_frame(chain, 0)) {
   }
 }
 

@@ -99,8 +99,8 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     int number = (int)strtol(value, NULL, 0);
     cfec_config_t *config = &spec->config;
 
-    if (!strcmp(key, "name")) snprintf(spec->name, sizeof(spec->name), "%s", value);
-    else if (!strcmp(key, "seed")) snprintf(spec->seed, sizeof(spec->seed), "%s", value);
+    if (!strcmp(key, "name")) snprintf(spec->name, sizeof(spec->name), "%.63s", value);
+    else if (!strcmp(key, "seed")) snprintf(spec->seed, sizeof(spec->seed), "%.63s", value);
     else if (!strcmp(key, "n")) spec->n = number;
     else if (!strcmp(key, "modulation")) spec->modulation = strstr(value, "16") ? CFEC_16QAM : CFEC_QPSK;
     else if (!strcmp(key, "cores")) spec->cores = number;

@@ -1,0 +1,218 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "cfec_chain.h"
+#include "cfec_channel.h"
+#include "svdpi.h"
+
+static cfec_case_t dpi_case;
+static cfec_channel_t dpi_channel;
+static cfec_chain_t dpi_chain;
+static int dpi_open;
+
+static void put_bits(svBitVecVal *vector, int first, int width, unsigned value) {
+  for (int k = 0; k < width; k++) {
+    int bit = first + k;
+    svBitVecVal mask = (svBitVecVal)1 << (bit % 32);
+    if ((value >> k) & 1) vector[bit / 32] |= mask;
+    else vector[bit / 32] &= ~mask;
+  }
+}
+
+static int get_bit(const svBitVecVal *vector, int bit) { return (vector[bit / 32] >> (bit % 32)) & 1; }
+
+/* SETUP */
+int cfec_dpi_open(const char *path, int n) {
+  if (cfec_case_load(&dpi_case, path)) return -1;
+  if (dpi_case.n != n) {
+    fprintf(stderr, "cfec_dpi: case %s is for N=%d, the build is N=%d\n", path, dpi_case.n, n);
+    return -1;
+  }
+  if (cfec_channel_init(&dpi_channel, &dpi_case)) return -1;
+  if (cfec_chain_init(&dpi_chain, n, &dpi_case.config)) return -1;
+  dpi_chain.auto_sync = 0;
+  dpi_open = 1;
+  return 0;
+}
+
+/* Integer settings of the case, -1 for an unknown key */
+long long cfec_dpi_case(const char *key) {
+  const cfec_config_t *config = &dpi_case.config;
+  if (!strcmp(key, "clocks")) return dpi_case.clocks;
+  if (!strcmp(key, "backpressure_percent")) return dpi_case.backpressure_percent;
+  if (!strcmp(key, "datapath_reset_clock")) return dpi_case.datapath_reset_clock;
+  if (!strcmp(key, "interface_reset_clock")) return dpi_case.interface_reset_clock;
+  if (!strcmp(key, "expect_truncation")) return dpi_case.expect_truncation;
+  if (!strcmp(key, "noiseless")) return dpi_case.noiseless;
+  if (!strcmp(key, "cfg_mode")) {
+    return config->modulation | (config->core_enable << 4) | (config->gate_enable << 8);
+  }
+  if (!strcmp(key, "cfg_align")) {
+    return config->aw_tolerance | (config->lock_count << 8) | (config->unlock_count << 12) |
+           (config->id_persist << 16);
+  }
+  if (!strcmp(key, "cfg_deskew")) return config->read_margin | (config->lost_frames << 8);
+  if (!strcmp(key, "cfg_quant")) {
+    return config->reliability_threshold | (config->ewma_shift << 4) | (config->ber_edge << 8);
+  }
+  if (!strcmp(key, "cfg_fault")) {
+    return config->fault_level | (config->fault_enter << 16) | ((long long)config->fault_exit << 24);
+  }
+  return -1;
+}
+
+/* CLOCK */
+void cfec_dpi_clock(int rst_n, svBit *valid, svBit *strobe, svBitVecVal *in_i, svBitVecVal *in_q,
+                    svBitVecVal *factor) {
+  cfec_channel_clock_t in;
+  int lanes = dpi_chain.geometry.lanes;
+
+  cfec_channel_next(&dpi_channel, &in);
+  if (!rst_n) cfec_channel_restart_groups(&dpi_channel);
+  cfec_chain_clock(&dpi_chain, rst_n, &in);
+
+  *valid = (svBit)in.valid;
+  *strobe = (svBit)in.strobe;
+  for (int c = 0; c < CFEC_CORES; c++) {
+    for (int l = 0; l < lanes; l++) {
+      put_bits(in_i, (c * lanes + l) * 8, 8, (uint8_t)in.in_i[c][l]);
+      put_bits(in_q, (c * lanes + l) * 8, 8, (uint8_t)in.in_q[c][l]);
+    }
+  }
+  for (int t = 0; t < CFEC_TRIBS; t++) put_bits(factor, 8 * t, 8, (unsigned)in.factor[t]);
+}
+
+/* Run the channel and the model on without the design, to finish frames
+   whose last blocks drain only after later input */
+void cfec_dpi_run_on(int clocks) {
+  cfec_channel_clock_t in;
+  for (int k = 0; k < clocks; k++) {
+    cfec_channel_next(&dpi_channel, &in);
+    cfec_chain_clock(&dpi_chain, 1, &in);
+  }
+}
+
+void cfec_dpi_apply(int mode, int align, int deskew, int quant, int fault) {
+  cfec_config_t config;
+  config.modulation = mode & 1;
+  config.core_enable = (mode >> 4) & 0xF;
+  config.gate_enable = (mode >> 8) & 1;
+  config.aw_tolerance = align & 0x3F;
+  config.lock_count = (align >> 8) & 0xF;
+  config.unlock_count = (align >> 12) & 0xF;
+  config.id_persist = (align >> 16) & 0xF;
+  config.read_margin = deskew & 0xFF;
+  config.lost_frames = (deskew >> 8) & 0xFF;
+  config.reliability_threshold = quant & 3;
+  config.ewma_shift = (quant >> 4) & 7;
+  config.ber_edge = (quant >> 8) & 0xFF;
+  config.fault_level = fault & 0xFFFF;
+  config.fault_enter = (fault >> 16) & 0xFF;
+  config.fault_exit = (fault >> 24) & 0xFF;
+  cfec_chain_apply(&dpi_chain, &config);
+}
+
+/* START FRAME */
+/* Transmitted frame whose first beat is nearest to a seen first beat, or -1
+   when none is within a quarter of the beat */
+int cfec_dpi_identify(const svBitVecVal *data) {
+  const cfec_output_model_t *output = &dpi_chain.output;
+  int beat_bits = output->beat_bits;
+  uint8_t packed[CFEC_MAX_N_FRONT * CFEC_MAX_N_FRONT / 128];
+  int best = -1;
+  int best_distance = beat_bits / 4;
+
+  for (int f = 0; f < cfec_channel_frame_total(&dpi_channel); f++) {
+    int distance = 0;
+    cfec_output_pack(output, cfec_channel_payload(&dpi_channel, f), 0, packed);
+    for (int i = 0; i < beat_bits && distance < best_distance; i++) {
+      distance += get_bit(data, i) != ((packed[i / 8] >> (i % 8)) & 1);
+    }
+    if (distance < best_distance) {
+      best = f;
+      best_distance = distance;
+    }
+  }
+  return best;
+}
+
+/* Start the read side at a frame. Returns the stream index of that frame. */
+int cfec_dpi_anchor(int frame_count) {
+  int index = cfec_chain_frames(&dpi_chain);
+  cfec_chain_anchor(&dpi_chain, frame_count);
+  return index;
+}
+
+int cfec_dpi_predicted_start(void) { return dpi_chain.predicted_start; }
+
+/* EXPECTED STREAM */
+int cfec_dpi_frames(void) { return cfec_chain_frames(&dpi_chain); }
+
+/* One beat of stream frame index. Returns 0 when that frame is not finished. */
+int cfec_dpi_expected(int index, int beat, svBitVecVal *data, int *keep_bytes, int *last,
+                      int *flagged, int *frame_count, int *beats) {
+  const cfec_expected_frame_t *frame = cfec_chain_frame(&dpi_chain, index);
+  if (!frame || beat >= frame->beats) return 0;
+  for (int i = 0; i < frame->beat_bytes; i++) {
+    put_bits(data, 8 * i, 8, frame->data[beat * frame->beat_bytes + i]);
+  }
+  *last = beat == frame->beats - 1;
+  *keep_bytes = *last ? frame->last_keep_bytes : frame->beat_bytes;
+  *flagged = frame->flagged[beat];
+  *frame_count = frame->frame_count;
+  *beats = frame->beats;
+  return 1;
+}
+
+/* Transmitted payload of a beat */
+int cfec_dpi_payload(int frame_count, int beat, svBitVecVal *data) {
+  const uint8_t *payload = cfec_channel_payload(&dpi_channel, frame_count);
+  uint8_t packed[CFEC_MAX_N_FRONT * CFEC_MAX_N_FRONT / 128];
+  if (!payload) return 0;
+  cfec_output_pack(&dpi_chain.output, payload, beat, packed);
+  for (int i = 0; i < dpi_chain.output.beat_bits / 8; i++) put_bits(data, 8 * i, 8, packed[i]);
+  return 1;
+}
+
+/* Channel clock in which a block's last symbol left the latest port */
+long long cfec_dpi_block_sent(int frame_count, int block) {
+  return cfec_channel_block_sent(&dpi_channel, frame_count, block);
+}
+
+/* COUNTERS */
+/* Model counter after a number of drained blocks: 0-3 CORR_ONES, 4-7
+   CORR_ZEROS, 8 BLOCKS_UNCORRECTABLE. -1 when the model has not drained that
+   many blocks. */
+long long cfec_dpi_counter(long long blocks, int which) {
+  const cfec_output_model_t *output = &dpi_chain.output;
+  const cfec_counters_t *totals;
+  static const cfec_counters_t zero;
+
+  if (blocks > output->history_total) return -1;
+  totals = blocks == 0 ? &zero : &output->history[blocks - 1];
+  if (which < 4) return (long long)totals->corrected_ones[which];
+  if (which < 8) return (long long)totals->corrected_zeros[which - 4];
+  return (long long)totals->blocks_uncorrectable;
+}
+
+long long cfec_dpi_blocks_drained(void) { return dpi_chain.output.history_total; }
+
+/* Activity of the window decoder for the power target */
+long long cfec_dpi_activity(int which) {
+  const cfec_activity_t *activity = cfec_decoder_activity(dpi_chain.decoder);
+  switch (which) {
+    case 0: return activity->reads;
+    case 1: return activity->nonzero;
+    case 2: return activity->flip_writes;
+    case 3: return activity->intervals;
+    default: return -1;
+  }
+}
+
+void cfec_dpi_close(void) {
+  if (!dpi_open) return;
+  cfec_chain_free(&dpi_chain);
+  cfec_channel_free(&dpi_channel);
+  dpi_open = 0;
+}

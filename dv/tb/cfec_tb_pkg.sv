@@ -1,0 +1,260 @@
+package cfec_tb_pkg;
+  import cfec_pkg::*;
+
+  localparam int SAMPLES_W = CORES * LANES * SAMPLE_W;
+  localparam int FACTORS_W = TRIBS * 8;
+  localparam int BLOCK_PAYLOAD = N * PAYLOAD_BITS;
+  localparam int LATENCY_LIMIT = 200;
+
+  // MODEL AND CHANNEL
+  import "DPI-C" function int cfec_dpi_open(input string path, input int n);
+  import "DPI-C" function longint cfec_dpi_case(input string key);
+  import "DPI-C" function void cfec_dpi_clock(
+    input int rst_n,
+    output bit valid,
+    output bit strobe,
+    output bit [SAMPLES_W-1:0] in_i,
+    output bit [SAMPLES_W-1:0] in_q,
+    output bit [FACTORS_W-1:0] factor
+  );
+  import "DPI-C" function void cfec_dpi_run_on(input int clocks);
+  import "DPI-C" function void cfec_dpi_apply(
+    input int mode,
+    input int align,
+    input int deskew,
+    input int quant,
+    input int fault
+  );
+  import "DPI-C" function int cfec_dpi_identify(input bit [TDATA_W-1:0] data);
+  import "DPI-C" function int cfec_dpi_anchor(input int frame_count);
+  import "DPI-C" function int cfec_dpi_predicted_start();
+  import "DPI-C" function int cfec_dpi_frames();
+  import "DPI-C" function int cfec_dpi_expected(
+    input int index,
+    input int beat,
+    output bit [TDATA_W-1:0] data,
+    output int keep_bytes,
+    output int last,
+    output int flagged,
+    output int frame_count,
+    output int beats
+  );
+  import "DPI-C" function int cfec_dpi_payload(
+    input int frame_count,
+    input int beat,
+    output bit [TDATA_W-1:0] data
+  );
+  import "DPI-C" function longint cfec_dpi_block_sent(input int frame_count, input int block);
+  import "DPI-C" function longint cfec_dpi_counter(input longint blocks, input int which);
+  import "DPI-C" function longint cfec_dpi_blocks_drained();
+  import "DPI-C" function void cfec_dpi_close();
+
+  typedef struct {
+    logic [TDATA_W-1:0] data;
+    logic [TKEEP_W-1:0] keep;
+    logic               last;
+    logic [TUSER_W-1:0] user;
+    longint             offered;  // clock in which the beat was first offered
+  } beat_t;
+
+  function automatic logic [TKEEP_W-1:0] keep_mask(int bytes);
+    logic [TKEEP_W-1:0] mask;
+    mask = '0;
+    for (int i = 0; i < TKEEP_W; i++) mask[i] = i < bytes;
+    return mask;
+  endfunction
+
+  // SCOREBOARD
+  class cfec_scoreboard;
+    beat_t        queue[$];
+    int           errors;
+    int           checked_beats;
+    int           flagged_beats;
+    int           frames_done;
+    int           truncations;
+    int           reset_closures;
+    int           skipped_frames;
+    longint       max_latency;
+    int           latency_blocks;
+
+    int           frame_index;  // expected stream index of the open frame
+    int           beat_index;  // next beat of the open frame
+    int           frame_count;  // transmitter frame of the open frame
+    bit           need_anchor;
+    bit           allow_skip;  // whole frames may be missing (truncation, presetn)
+    bit           after_reset;
+    int           reset_boundary;  // stream frames the model made before the last rst_n
+    int           error_prints;
+
+    function new();
+      need_anchor = 1'b1;
+      max_latency = -1;
+    endfunction
+
+    function void error(string text);
+      errors++;
+      if (error_prints < 20) begin
+        $display("%t ERROR scoreboard: %s", $time, text);
+        error_prints++;
+      end
+    endfunction
+
+    function void push(beat_t beat);
+      queue.push_back(beat);
+    endfunction
+
+    function void datapath_reset();
+      after_reset = 1'b1;
+      reset_boundary = cfec_dpi_frames();
+    endfunction
+
+    // The sink is reset with presetn, so the open frame is abandoned
+    function void interface_reset();
+      queue.delete();
+      beat_index = 0;
+      allow_skip = 1'b1;
+    endfunction
+
+    // Expected frame whose first beat equals this one, searching ahead
+    function int find_frame(beat_t beat, int from, int ahead, output bit waiting);
+      bit [TDATA_W-1:0] data;
+      int keep_bytes, last, flagged, count, beats;
+      waiting = 1'b0;
+      for (int index = from; index <= from + ahead; index++) begin
+        if (cfec_dpi_expected(index, 0, data, keep_bytes, last, flagged, count, beats) == 0) begin
+          waiting = 1'b1;
+          return -1;
+        end
+        if (data == beat.data) return index;
+      end
+      return -1;
+    endfunction
+
+    // Returns 0 while the model has not finished the frame this beat needs
+    function bit step(beat_t beat);
+      bit [TDATA_W-1:0] expected_data;
+      bit [TDATA_W-1:0] payload;
+      int keep_bytes, last, flagged, count, beats;
+      bit waiting;
+
+      // Frame start
+      if (beat_index == 0) begin
+        if (!need_anchor && (after_reset || allow_skip)) begin
+          int found;
+          found = find_frame(beat, frame_index, allow_skip ? 8 : 0, waiting);
+          if (found < 0 && waiting && !(after_reset && frame_index >= reset_boundary)) return 1'b0;
+          if (found >= 0) begin
+            skipped_frames += found - frame_index;
+            frame_index = found;
+          end else if (after_reset) begin
+            need_anchor = 1'b1;
+          end else begin
+            error($sformatf("frame start matches no expected frame from stream index %0d",
+                            frame_index));
+          end
+        end
+        if (need_anchor) begin
+          int start;
+          if (beat.user[TUSER_TRUNCATED]) begin
+            error("closing beat with no frame open");
+            return 1'b1;
+          end
+          start = cfec_dpi_identify(beat.data);
+          if (start < 0) begin
+            error("first frame after reset matches no transmitted frame");
+            return 1'b1;
+          end
+          $display("%t scoreboard: stream starts at frame %0d, the model's own rule gives %0d",
+                   $time, start, cfec_dpi_predicted_start());
+          frame_index = cfec_dpi_anchor(start);
+          need_anchor = 1'b0;
+          after_reset = 1'b0;
+        end
+      end
+
+      if (cfec_dpi_expected(
+              frame_index, beat_index, expected_data, keep_bytes, last, flagged, count, beats
+          ) == 0) begin
+        return 1'b0;
+      end
+      frame_count = count;
+
+      // Closing beats
+      if (beat.user[TUSER_TRUNCATED]) begin
+        if (!beat.last) error("closing beat without tlast");
+        if (beat.data == '0 && beat.keep == '1 && after_reset) begin
+          reset_closures++;
+        end else begin
+          truncations++;
+          if (beat.data != expected_data) begin
+            error($sformatf("truncated beat %0d of frame %0d differs from the model", beat_index,
+                            count));
+          end
+        end
+        checked_beats++;
+        frame_index++;
+        beat_index = 0;
+        return 1'b1;
+      end
+
+      // Ordinary beats
+      if (beat.data != expected_data) begin
+        error($sformatf("tdata of beat %0d of frame %0d differs from the model", beat_index,
+                        count));
+      end
+      if (beat.keep != keep_mask(keep_bytes)) begin
+        error($sformatf("tkeep of beat %0d of frame %0d is %h", beat_index, count, beat.keep));
+      end
+      if (beat.last != (last != 0)) begin
+        error($sformatf("tlast of beat %0d of frame %0d is %0d", beat_index, count, beat.last));
+      end
+      if (beat.user[TUSER_FLAGGED] != (flagged != 0)) begin
+        error($sformatf("tuser[0] of beat %0d of frame %0d is %0d, the model says %0d",
+                        beat_index, count, beat.user[TUSER_FLAGGED], flagged));
+      end
+
+      // Unflagged beats carry the transmitted payload
+      if (!beat.user[TUSER_FLAGGED]) begin
+        if (cfec_dpi_payload(count, beat_index, payload) == 0) begin
+          error($sformatf("frame %0d was never transmitted", count));
+        end else if (beat.data != payload) begin
+          error($sformatf("unflagged beat %0d of frame %0d differs from the transmitted payload",
+                          beat_index, count));
+        end
+      end else begin
+        flagged_beats++;
+      end
+
+      // Latency of every block ending in this beat
+      for (int block = 0; block < BLOCKS_PER_FRAME; block++) begin
+        if (((block + 1) * BLOCK_PAYLOAD - 1) / TDATA_W == beat_index) begin
+          longint sent;
+          sent = cfec_dpi_block_sent(count, block);
+          if (sent >= 0) begin
+            longint latency;
+            latency = beat.offered - (sent + 1);
+            latency_blocks++;
+            if (latency > max_latency) max_latency = latency;
+          end
+        end
+      end
+
+      checked_beats++;
+      beat_index++;
+      if (last != 0) begin
+        frames_done++;
+        frame_index++;
+        beat_index = 0;
+      end
+      return 1'b1;
+    endfunction
+
+    function void process();
+      while (queue.size() > 0) begin
+        if (!step(queue[0])) break;
+        void'(queue.pop_front());
+      end
+    endfunction
+  endclass
+
+endpackage

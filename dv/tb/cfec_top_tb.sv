@@ -1,0 +1,446 @@
+module cfec_top_tb;
+  import cfec_pkg::*;
+  import cfec_tb_pkg::*;
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam int RESET_CLOCKS = 8;
+  localparam int IDLE_LIMIT = 4000;  // clocks without a beat once the stream has started
+  localparam int START_LIMIT = 6000;  // clocks to the first beat after a datapath reset
+  localparam int DRAIN_CLOCKS = 3000;
+
+  // REGISTER MAP
+  localparam logic [11:0] ADDR_ID = 12'h000;
+  localparam logic [11:0] ADDR_BUILD = 12'h004;
+  localparam logic [11:0] ADDR_CTRL = 12'h008;
+  localparam logic [11:0] ADDR_STATUS = 12'h00C;
+  localparam logic [11:0] ADDR_CFG_MODE = 12'h010;
+  localparam logic [11:0] ADDR_CFG_ALIGN = 12'h014;
+  localparam logic [11:0] ADDR_CFG_DESKEW = 12'h018;
+  localparam logic [11:0] ADDR_CFG_QUANT = 12'h01C;
+  localparam logic [11:0] ADDR_CFG_FAULT = 12'h020;
+  localparam logic [11:0] ADDR_CORR_ONES = 12'h100;
+  localparam logic [11:0] ADDR_CORR_ZEROS = 12'h120;
+  localparam logic [11:0] ADDR_BLOCKS_DECODED = 12'h140;
+  localparam logic [11:0] ADDR_BLOCKS_UNCORRECTABLE = 12'h148;
+  localparam logic [11:0] ADDR_OUT_TRUNCATIONS = 12'h160;
+  localparam logic [11:0] ADDR_FRAMES_OUT = 12'h170;
+  localparam logic [31:0] CTRL_APPLY = 32'h1;
+  localparam logic [31:0] CTRL_SNAPSHOT = 32'h4;
+
+  logic                   clk;
+  logic                   rst_n;
+  logic                   presetn;
+
+  logic                   in_valid;
+  logic [  SAMPLES_W-1:0] in_i;
+  logic [  SAMPLES_W-1:0] in_q;
+  logic                   enh_strobe;
+  logic [  FACTORS_W-1:0] enh_factor;
+
+  logic                   m_axis_tvalid;
+  logic                   m_axis_tready;
+  logic [    TDATA_W-1:0] m_axis_tdata;
+  logic [    TKEEP_W-1:0] m_axis_tkeep;
+  logic                   m_axis_tlast;
+  logic [    TUSER_W-1:0] m_axis_tuser;
+
+  logic                   psel;
+  logic                   penable;
+  logic                   pwrite;
+  logic [ APB_ADDR_W-1:0] paddr;
+  logic [ APB_DATA_W-1:0] pwdata;
+  logic [            3:0] pstrb;
+  logic [            2:0] pprot;
+  logic [ APB_DATA_W-1:0] prdata;
+  logic                   pready;
+  logic                   pslverr;
+  logic                   irq;
+
+  cfec_top u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .presetn      (presetn),
+      .in_valid     (in_valid),
+      .in_i         (in_i),
+      .in_q         (in_q),
+      .enh_strobe   (enh_strobe),
+      .enh_factor   (enh_factor),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tkeep (m_axis_tkeep),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tuser (m_axis_tuser),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr),
+      .irq          (irq)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1.25ns clk = !clk;
+  end
+
+  cfec_scoreboard scoreboard;
+  longint         clock_count;
+  int             errors;
+  bit             datapath_hold;  // sequence request to hold rst_n low
+  int             backpressure_percent;
+  longint         last_beat_clock;
+  longint         stream_start_clock;
+  longint         frames_with_tlast;
+  bit             model_open;
+
+  function automatic void fail(string text);
+    errors++;
+    $display("%t ERROR: %s", $time, text);
+  endfunction
+
+  // DRIVER
+  // The model sees every clock exactly as the design samples it, rst_n included.
+  always @(posedge clk) begin
+    if (model_open) begin
+      bit next_valid;
+      bit next_strobe;
+      bit [SAMPLES_W-1:0] next_i;
+      bit [SAMPLES_W-1:0] next_q;
+      bit [FACTORS_W-1:0] next_factor;
+      bit next_rst_n;
+      next_rst_n = !datapath_hold;
+      cfec_dpi_clock(int'(next_rst_n), next_valid, next_strobe, next_i, next_q, next_factor);
+      rst_n      <= next_rst_n;
+      in_valid   <= next_valid;
+      enh_strobe <= next_strobe;
+      in_i       <= next_i;
+      in_q       <= next_q;
+      enh_factor <= next_factor;
+    end
+    clock_count <= clock_count + 1;
+  end
+
+  // SINK
+  always @(posedge clk) begin
+    if (backpressure_percent > 0) m_axis_tready <= ($urandom_range(99) >= backpressure_percent);
+    else m_axis_tready <= 1'b1;
+  end
+
+  // MONITOR
+  longint offered_clock;
+  logic   offered;
+  always @(posedge clk) begin
+    if (!presetn) begin
+      offered <= 1'b0;
+    end else if (m_axis_tvalid) begin
+      longint first_offer;
+      first_offer = offered ? offered_clock : clock_count;
+      if (!offered) offered_clock <= clock_count;
+      offered <= !m_axis_tready;
+      if (m_axis_tready) begin
+        beat_t beat;
+        beat.data    = m_axis_tdata;
+        beat.keep    = m_axis_tkeep;
+        beat.last    = m_axis_tlast;
+        beat.user    = m_axis_tuser;
+        beat.offered = first_offer;
+        scoreboard.push(beat);
+        last_beat_clock <= clock_count;
+        if (m_axis_tlast) frames_with_tlast <= frames_with_tlast + 1;
+      end
+    end
+    if (model_open) scoreboard.process();
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (model_open && rst_n && presetn) begin
+      longint since;
+      since = clock_count - (last_beat_clock > stream_start_clock ? last_beat_clock
+                                                                  : stream_start_clock);
+      if (last_beat_clock > stream_start_clock ? since > longint'(IDLE_LIMIT) : since > longint'(START_LIMIT)) begin
+        fail($sformatf("no output beat for %0d clocks", since));
+        finish_run();
+      end
+    end
+  end
+
+  // ASSERTIONS ON THE PORTS
+  property stream_held;
+    @(posedge clk) disable iff (!presetn)
+    m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+        m_axis_tdata
+    ) && $stable(
+        m_axis_tlast
+    ) && $stable(
+        m_axis_tuser
+    ) && $stable(
+        m_axis_tkeep
+    );
+  endproperty
+  assert property (stream_held)
+  else fail("stream beat changed or withdrew before it was accepted");
+
+  assert property (@(posedge clk) !presetn |-> !m_axis_tvalid && !pready)
+  else fail("tvalid or pready high while presetn is low");
+
+  assert property (@(posedge clk) disable iff (!presetn)
+                   m_axis_tvalid && m_axis_tuser[TUSER_TRUNCATED] |-> m_axis_tlast)
+  else fail("truncation flag without tlast");
+
+  assert property (@(posedge clk) disable iff (!presetn) !$isunknown(
+      {m_axis_tvalid, pready, irq}
+  ))
+  else fail("control output unknown");
+
+  // APB DRIVER
+  task automatic apb_transfer(input logic write, input logic [11:0] address,
+                              input logic [31:0] value, output logic [31:0] data,
+                              output logic error);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= address;
+    pwdata  <= value;
+    pstrb   <= 4'hF;
+    pprot   <= 3'b000;
+    @(posedge clk);
+    penable <= 1'b1;
+    do @(posedge clk); while (!pready);
+    data  = prdata;
+    error = pslverr;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic apb_write(input logic [11:0] address, input logic [31:0] value);
+    logic [31:0] data;
+    logic error;
+    apb_transfer(1'b1, address, value, data, error);
+    if (error) fail($sformatf("APB write of %h raised pslverr", address));
+  endtask
+
+  task automatic apb_read(input logic [11:0] address, output logic [31:0] data);
+    logic error;
+    apb_transfer(1'b0, address, 32'h0, data, error);
+    if (error) fail($sformatf("APB read of %h raised pslverr", address));
+  endtask
+
+  task automatic read_counter(input logic [11:0] address, output longint value);
+    logic [31:0] low;
+    logic [31:0] high;
+    apb_read(address, low);
+    apb_read(address + 12'h4, high);
+    value = longint'({high, low});
+  endtask
+
+  // RESETS
+  // Each reset ends with an APB access in the first clock after it.
+  task automatic datapath_reset();
+    datapath_hold = 1'b1;
+    repeat (RESET_CLOCKS) @(posedge clk);
+    scoreboard.datapath_reset();
+    datapath_hold = 1'b0;
+    @(posedge clk);
+    check_status_access();
+    stream_start_clock = clock_count;
+  endtask
+
+  task automatic interface_reset();
+    presetn <= 1'b0;
+    repeat (RESET_CLOCKS) @(posedge clk);
+    scoreboard.interface_reset();
+    presetn <= 1'b1;
+    check_id_access();
+    stream_start_clock = clock_count;
+  endtask
+
+  task automatic check_id_access();
+    logic [31:0] data;
+    apb_read(ADDR_ID, data);
+    if (data != 32'hCFEC_0001) fail($sformatf("ID reads %h", data));
+  endtask
+
+  task automatic check_status_access();
+    logic [31:0] data;
+    apb_read(ADDR_STATUS, data);
+  endtask
+
+  task automatic check_build();
+    logic [31:0] data;
+    apb_read(ADDR_BUILD, data);
+    if (data != {8'(DECODE_DEPTH), 8'(COMMIT_BUDGET), 8'(ENGINES), 8'(N)}) begin
+      fail($sformatf("BUILD reads %h", data));
+    end
+  endtask
+
+  // Case settings that differ from the reset values go in before traffic
+  task automatic program_setting(input logic [11:0] address, input string key,
+                                 input logic [31:0] reset_value, inout bit changed);
+    logic [31:0] value;
+    value = 32'(cfec_dpi_case(key));
+    if (value != reset_value) begin
+      apb_write(address, value);
+      changed = 1'b1;
+    end
+  endtask
+
+  task automatic program_case();
+    bit changed = 1'b0;
+    program_setting(ADDR_CFG_MODE, "cfg_mode", 32'h0000_01F0, changed);
+    program_setting(ADDR_CFG_ALIGN, "cfg_align", 32'h0003_4306, changed);
+    program_setting(ADDR_CFG_DESKEW, "cfg_deskew", 32'h0000_0404, changed);
+    program_setting(ADDR_CFG_QUANT, "cfg_quant", 32'h0000_0833, changed);
+    program_setting(ADDR_CFG_FAULT, "cfg_fault", 32'h0804_0800, changed);
+    if (changed) apb_write(ADDR_CTRL, CTRL_APPLY);
+  endtask
+
+  // COUNTERS
+  task automatic check_counters();
+    longint blocks;
+    longint value;
+    longint frames;
+    longint frames_at_snapshot;
+
+    apb_write(ADDR_CTRL, CTRL_SNAPSHOT);
+    frames_at_snapshot = frames_with_tlast;
+    read_counter(ADDR_BLOCKS_DECODED, blocks);
+    if (cfec_dpi_counter(blocks, 0) < 0) begin
+      fail($sformatf("BLOCKS_DECODED is %0d, the model drained only %0d", blocks,
+                     cfec_dpi_blocks_drained()));
+      return;
+    end
+    read_counter(ADDR_BLOCKS_UNCORRECTABLE, value);
+    if (value != cfec_dpi_counter(blocks, 8)) begin
+      fail($sformatf("BLOCKS_UNCORRECTABLE is %0d after %0d blocks, the model says %0d", value,
+                     blocks, cfec_dpi_counter(blocks, 8)));
+    end
+    for (int l = 0; l < CORES; l++) begin
+      read_counter(ADDR_CORR_ONES + 12'(8 * l), value);
+      if (value != cfec_dpi_counter(blocks, l)) begin
+        fail($sformatf("CORR_ONES[%0d] is %0d, the model says %0d", l, value,
+                       cfec_dpi_counter(blocks, l)));
+      end
+      read_counter(ADDR_CORR_ZEROS + 12'(8 * l), value);
+      if (value != cfec_dpi_counter(blocks, 4 + l)) begin
+        fail($sformatf("CORR_ZEROS[%0d] is %0d, the model says %0d", l, value,
+                       cfec_dpi_counter(blocks, 4 + l)));
+      end
+    end
+    read_counter(ADDR_FRAMES_OUT, frames);
+    if (frames != frames_at_snapshot && frames != frames_at_snapshot - 1) begin
+      fail($sformatf("FRAMES_OUT is %0d, the sink took %0d", frames, frames_at_snapshot));
+    end
+    read_counter(ADDR_OUT_TRUNCATIONS, value);
+    if (value != 0 && cfec_dpi_case("expect_truncation") == 0) begin
+      fail($sformatf("OUT_TRUNCATIONS is %0d", value));
+    end
+    $display("counters: %0d blocks decoded, %0d frames out", blocks, frames);
+  endtask
+
+  // END OF RUN
+  task automatic finish_run();
+    // Later input finishes the model's last frames
+    cfec_dpi_run_on(DRAIN_CLOCKS);
+    scoreboard.process();
+    if (scoreboard.queue.size() > 0) begin
+      fail($sformatf("%0d beats were never compared", scoreboard.queue.size()));
+    end
+    errors += scoreboard.errors;
+    if (scoreboard.frames_done == 0) fail("no frame came out");
+    if (backpressure_percent == 0 && scoreboard.max_latency > longint'(LATENCY_LIMIT)) begin
+      fail($sformatf("latency %0d clocks is over %0d", scoreboard.max_latency, LATENCY_LIMIT));
+    end
+    $display("frames %0d, beats %0d (%0d flagged), truncations %0d, reset closures %0d, skipped frames %0d",
+             scoreboard.frames_done, scoreboard.checked_beats, scoreboard.flagged_beats,
+             scoreboard.truncations, scoreboard.reset_closures, scoreboard.skipped_frames);
+    $display("latency: %0d blocks, maximum %0d clocks from last input symbol to last payload bit",
+             scoreboard.latency_blocks, scoreboard.max_latency);
+    cfec_dpi_close();
+    model_open = 1'b0;
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS");
+    $finish;
+  endtask
+
+  // SEQUENCE
+  initial begin
+    string case_path;
+    longint run_clocks;
+    longint datapath_reset_clock;
+    longint interface_reset_clock;
+
+    scoreboard     = new();
+    errors         = 0;
+    clock_count    = 0;
+    datapath_hold  = 1'b1;
+    model_open     = 1'b0;
+    rst_n          = 1'b0;
+    presetn        = 1'b0;
+    psel           = 1'b0;
+    penable        = 1'b0;
+    pwrite         = 1'b0;
+    paddr          = '0;
+    pwdata         = '0;
+    pstrb          = '0;
+    pprot          = '0;
+    in_valid       = 1'b0;
+    in_i           = '0;
+    in_q           = '0;
+    enh_strobe     = 1'b0;
+    enh_factor     = '0;
+    m_axis_tready  = 1'b0;
+    last_beat_clock = 0;
+    frames_with_tlast = 0;
+
+    if (!$value$plusargs("case=%s", case_path)) begin
+      $fatal(1, "FAIL: no +case=");
+    end
+    if (cfec_dpi_open(case_path, N) != 0) begin
+      $fatal(1, "FAIL: cannot open case %s", case_path);
+    end
+    model_open            = 1'b1;
+    run_clocks            = cfec_dpi_case("clocks");
+    backpressure_percent  = int'(cfec_dpi_case("backpressure_percent"));
+    datapath_reset_clock  = cfec_dpi_case("datapath_reset_clock");
+    interface_reset_clock = cfec_dpi_case("interface_reset_clock");
+    $display("case %s, N=%0d, %0d clocks", case_path, N, run_clocks);
+
+    // Both resets, then an access in the first clock after each
+    repeat (RESET_CLOCKS) @(posedge clk);
+    presetn <= 1'b1;
+    check_id_access();
+    check_build();
+    program_case();
+    datapath_hold = 1'b0;
+    @(posedge clk);
+    check_status_access();
+    stream_start_clock = clock_count;
+
+    // Traffic
+    while (clock_count < run_clocks) begin
+      if (datapath_reset_clock >= 0 && clock_count >= datapath_reset_clock) begin
+        datapath_reset_clock = -datapath_reset_clock;
+        datapath_reset();
+      end else if (interface_reset_clock >= 0 && clock_count >= interface_reset_clock) begin
+        interface_reset_clock = -interface_reset_clock;
+        interface_reset();
+      end else begin
+        @(posedge clk);
+      end
+    end
+
+    // Counters, with the sink running free
+    backpressure_percent = 0;
+    repeat (200) @(posedge clk);
+    if (datapath_reset_clock == -1 && interface_reset_clock == -1) check_counters();
+    finish_run();
+  end
+
+endmodule
