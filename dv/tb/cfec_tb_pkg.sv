@@ -74,6 +74,7 @@ package cfec_tb_pkg;
     int           truncations;
     int           reset_closures;
     int           skipped_frames;
+    int           unchecked_after_reset;
     longint       max_latency;
     int           latency_blocks;
 
@@ -175,6 +176,21 @@ package cfec_tb_pkg;
       if (cfec_dpi_expected(
               frame_index, beat_index, expected_data, keep_bytes, last, flagged, count, beats
           ) == 0) begin
+        // A frame cut by rst_n that the model never finished: only its close is checked
+        if (after_reset && beat_index > 0 && frame_index >= reset_boundary) begin
+          if (beat.user[TUSER_TRUNCATED]) begin
+            if (beat.data != '0 || beat.keep != '1 || !beat.last) begin
+              error("closing beat after rst_n is not an empty tlast beat");
+            end
+            reset_closures++;
+            frame_index++;
+            beat_index = 0;
+          end else begin
+            unchecked_after_reset++;
+            beat_index++;
+          end
+          return 1'b1;
+        end
         return 1'b0;
       end
       frame_count = count;

@@ -357,9 +357,11 @@ module cfec_top_tb;
     if (backpressure_percent == 0 && scoreboard.max_latency > longint'(LATENCY_LIMIT)) begin
       fail($sformatf("latency %0d clocks is over %0d", scoreboard.max_latency, LATENCY_LIMIT));
     end
-    $display("frames %0d, beats %0d (%0d flagged), truncations %0d, reset closures %0d, skipped frames %0d",
+    $display("frames %0d, beats %0d (%0d flagged), truncations %0d, reset closures %0d",
              scoreboard.frames_done, scoreboard.checked_beats, scoreboard.flagged_beats,
-             scoreboard.truncations, scoreboard.reset_closures, scoreboard.skipped_frames);
+             scoreboard.truncations, scoreboard.reset_closures);
+    $display("skipped frames %0d, beats left unchecked after rst_n %0d",
+             scoreboard.skipped_frames, scoreboard.unchecked_after_reset);
     $display("latency: %0d blocks, maximum %0d clocks from last input symbol to last payload bit",
              scoreboard.latency_blocks, scoreboard.max_latency);
     cfec_dpi_close();
