@@ -13,6 +13,7 @@ module cfec_engine_bank_checker
     input logic                           pipeline_busy,
     input logic                           tag_valid_last,
     input logic                           output_valid,
+    input logic [ENGINE_LANES-1:0]        lane_active_last,
     input logic [ENGINE_LANES-1:0]        engine_valid,
     input logic [ENGINE_LANES-1:0]        engine_decoded,
     input logic [ENGINE_LANES-1:0]        engine_accept,
@@ -57,6 +58,11 @@ module cfec_engine_bank_checker
   assert property (@(posedge clk) disable iff (!started || !rst_n)
     engine_valid == {ENGINE_LANES{tag_valid_last}})
   else $error("bank %0d engine valids differ from the tag pipeline", BANK);
+
+  a_lanes_follow_activity :
+  assert property (@(posedge clk) disable iff (!started || !rst_n)
+    engine_decoded == lane_active_last)
+  else $error("bank %0d engine decodes differ from the lane activity", BANK);
 
   a_quiet_between_slots :
   assert property (@(posedge clk) disable iff (!started || !rst_n) !advance |=> $stable(
@@ -139,6 +145,7 @@ bind cfec_engine_bank cfec_engine_bank_checker #(
     .pipeline_busy       (pipeline_busy),
     .tag_valid_last      (tag_valid[ENGINE_LATENCY-1]),
     .output_valid        (output_valid),
+    .lane_active_last    (lane_active[ENGINE_LATENCY-1]),
     .engine_valid        (engine_valid),
     .engine_decoded      (engine_decoded),
     .engine_accept       (engine_accept),

@@ -63,25 +63,48 @@ module cfec_engine_bank
   end
 
   // TAGS AND SYNDROMES ALONGSIDE THE ENGINES
+  // A lane's syndrome moves only while it is nonzero, so idle lanes do not
+  // toggle.
   synd_t [TAG_STAGES-1:0][ENGINE_LANES-1:0] syndrome_pipe;
+  logic [TAG_STAGES-1:0][ENGINE_LANES-1:0] lane_active;
+  logic [ENGINE_LANES-1:0] read_active;
+
+  always_comb begin
+    for (int lane = 0; lane < ENGINE_LANES; lane++) begin
+      read_active[lane] = read_valid && (syndromes[lane] != '0);
+    end
+  end
 
   always_ff @(posedge bank_clk) begin
     if (!rst_n) begin
-      tag_valid <= '0;
+      tag_valid   <= '0;
+      lane_active <= '0;
     end else if (issue.advance) begin
-      tag_valid <= {tag_valid[TAG_STAGES-2:0], read_valid};
+      tag_valid   <= {tag_valid[TAG_STAGES-2:0], read_valid};
+      lane_active <= {lane_active[TAG_STAGES-2:0], read_active};
     end
   end
 
   always_ff @(posedge bank_clk) begin
     if (issue.advance && read_valid) begin
       tag_pipe[0] <= read_tag;
-      syndrome_pipe[0] <= syndromes;
     end
     for (int stage = 1; stage < TAG_STAGES; stage++) begin
       if (issue.advance && tag_valid[stage-1]) begin
         tag_pipe[stage] <= tag_pipe[stage-1];
-        syndrome_pipe[stage] <= syndrome_pipe[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge bank_clk) begin
+    for (int lane = 0; lane < ENGINE_LANES; lane++) begin
+      if (issue.advance && read_active[lane]) begin
+        syndrome_pipe[0][lane] <= syndromes[lane];
+      end
+      for (int stage = 1; stage < TAG_STAGES; stage++) begin
+        if (issue.advance && lane_active[stage-1][lane]) begin
+          syndrome_pipe[stage][lane] <= syndrome_pipe[stage-1][lane];
+        end
       end
     end
   end
