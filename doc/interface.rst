@@ -197,8 +197,11 @@ The max-log LLR of a bit with sample y, per real dimension and noise variance
 - 16QAM b0: L = 64·y/σ² for |y| ≤ 64, and L = 128·(y - 32·sign(y))/σ² beyond.
 - 16QAM b1: L = 64·(64 - |y|)/σ².
 
-The LLR thresholds are 2, 4 and 6. They are turned into amplitude thresholds
-once per block, so the combiner only compares. With σ²ₑ the effective variance
+The LLR thresholds are 4, 8 and 16. They are turned into amplitude thresholds
+once per block, so the combiner only compares. The top threshold sets the
+reliability mark, and it is high so that a wrong bit is almost never marked
+(at the decoder's threshold about one marked error in 10^8 bits), because a
+marked error can never be corrected. With σ²ₑ the effective variance
 of the block (see Channel-quality tracker), every threshold is a 16-bit integer
 computed by truncating shifts:
 
@@ -209,13 +212,13 @@ computed by truncating shifts:
      - QPSK and 16QAM b1 reference
      - 16QAM sign bit
    * - u1
-     - QPSK: σ²ₑ >> 6, 16QAM: σ²ₑ >> 5
+     - QPSK: σ²ₑ >> 5, 16QAM: σ²ₑ >> 4
      - v1 = u1 if u1 ≤ 64, else (u1 >> 1) + 32
    * - u2
-     - QPSK: σ²ₑ >> 5, 16QAM: σ²ₑ >> 4
+     - QPSK: σ²ₑ >> 4, 16QAM: σ²ₑ >> 3
      - v2 likewise from u2
    * - u3
-     - QPSK: (3σ²ₑ) >> 6, 16QAM: (3σ²ₑ) >> 5
+     - QPSK: σ²ₑ >> 3, 16QAM: σ²ₑ >> 2
      - v3 likewise from u3
 
 With a = |y| (a = 128 for y = -128):

@@ -139,13 +139,13 @@ static int sign_threshold(int u) { return u <= 64 ? u : (u >> 1) + 32; }
 
 void cfec_thresholds(int modulation, int variance, int *u, int *v) {
   if (modulation == CFEC_16QAM) {
+    u[0] = variance >> 4;
+    u[1] = variance >> 3;
+    u[2] = variance >> 2;
+  } else {
     u[0] = variance >> 5;
     u[1] = variance >> 4;
-    u[2] = (3 * variance) >> 5;
-  } else {
-    u[0] = variance >> 6;
-    u[1] = variance >> 5;
-    u[2] = (3 * variance) >> 6;
+    u[2] = variance >> 3;
   }
   for (int k = 0; k < 3; k++) v[k] = sign_threshold(u[k]);
 }
