@@ -25,7 +25,7 @@ module cfec_bdd_engine
   logic [ENGINE_LATENCY-2:0] stage_valid;
   logic [ENGINE_LATENCY-2:0] stage_active;
 
-  // STAGE 1: LOGARITHMS OF S1 AND S3
+  // LOGARITHMS OF S1 AND S3
   gf_t in_s1;
   gf_t in_s3;
   logic in_active;
@@ -52,7 +52,7 @@ module cfec_bdd_engine
     end
   end
 
-  // STAGE 2: RATIO LOG
+  // RATIO LOG
   // The index is log(S3/S1^3), or the spare code when S3 is zero.
   logic stage2_parity;
   logic stage2_s1_zero;
@@ -74,7 +74,7 @@ module cfec_bdd_engine
     end
   end
 
-  // STAGE 3: QUADRATIC ROOTS
+  // QUADRATIC ROOTS
   logic stage3_parity;
   logic stage3_s1_zero;
   logic stage3_s3_zero;
@@ -91,7 +91,7 @@ module cfec_bdd_engine
     end
   end
 
-  // STAGE 4: ROOT POSITIONS
+  // ROOT POSITIONS
   // The position of S1*y is the position of S1 minus log y.
   logic stage4_parity;
   logic stage4_s1_zero;
@@ -115,7 +115,7 @@ module cfec_bdd_engine
     end
   end
 
-  // STAGE 5: DECISION TABLE
+  // DECISION TABLE
   logic       decision_accept;
   logic [1:0] decision_flip_valid;
   pos_t [1:0] decision_position;
@@ -164,7 +164,7 @@ module cfec_bdd_engine
     end
   end
 
-  // STAGE 6: FLIP ORDER
+  // FLIP ORDER
   // Two flips leave in increasing position order.
   logic swap;
 

@@ -16,10 +16,12 @@ module cfec_engine_bank
 
   localparam int TAG_STAGES = ENGINE_LATENCY;  // syndrome sample to engine output
   localparam int COLUMN_W = ROW_W;
+  localparam int TILE_W = $clog2(TILES);
+  localparam int SLOT_INDEX_W = $clog2(ISSUE_SLOTS);
 
   typedef struct packed {
-    logic [2:0] tile;
-    logic [3:0] slot_index;
+    logic [TILE_W-1:0]       tile;
+    logic [SLOT_INDEX_W-1:0] slot_index;
   } tag_t;
 
   // CLOCK GATE
