@@ -235,8 +235,10 @@ Channel-quality tracker
 
 Samples are taken in groups of 16 valid clocks. A group starts at a valid clock
 with ``enh_strobe`` high, and the factor F_g of each tributary in that clock
-belongs to group g. A group that is cut short by the next strobe is closed
-there. Group numbers count from the first strobe after ``rst_n`` rises.
+belongs to group g. A group ends at the next strobe, whether or not it has
+reached 16 valid clocks, and its sum saturates. Group numbers count from the
+first strobe after ``rst_n`` rises. Samples before that strobe are quantized
+with the reset value of E and a factor of 64, and they are not counted.
 
 The factor is unsigned with 6 fraction bits (64 is 1.0). Values below 16 are
 taken as 16. Its reciprocal is R = round(16384 / F), computed by table.
@@ -267,7 +269,9 @@ decided at the end of group g applies to the samples of group g+2 onward. A
 faulted core emits erased soft bits with the erasure mark.
 
 For the pre-FEC BER estimate, each tributary counts the sample values of its
-subset with |y| < ``BER_EDGE``. With n such values among T, software estimates
+subset with |y| < ``BER_EDGE``, on every valid clock from the first strobe
+after ``rst_n``. ``BER_SAMPLES`` counts the subset values of one tributary in
+the same clocks. Tributaries of a disabled core count nothing. With n such values among T, software estimates
 BER ≈ (n/T)·σ²/(2·``BER_EDGE``·A) for QPSK (A = 64), which follows from the
 Gaussian tail. ``NOISE_VAR[t]`` reports E >> 8.
 
@@ -568,10 +572,12 @@ compares the alignment word against every DP symbol offset at which a frame
 could start in this clock, counting the bits that differ. A match has at most
 ``AW_TOL`` differing bits.
 
-- Hunt: the first match moves to check with a count of 1.
+- Hunt: the first match moves to check with a count of 1. When several
+  offsets match in one clock, the lowest offset is taken.
 - Check: the next frame start is expected exactly one frame later at the same
   offset. A match there increments the count, and ``LOCK_CNT`` matches in a row
-  lock the lane. A miss returns to hunt.
+  lock the lane. A miss returns to hunt, and the search starts again in the
+  next clock at every offset.
 - Lock: every expected start is checked. ``UNLOCK_CNT`` misses in a row return
   to hunt. A single match resets the miss count.
 
@@ -582,9 +588,11 @@ In lock the aligner emits the data clocks of each frame realigned to clock
 boundaries, with a frame-start mark on data clock 0 and the erasure mark of the
 combiner. It decodes the lane marker of every frame. A marker whose check
 field is right gives the frame count, and otherwise the count is the previous
-one plus one. A core ID is accepted after ``ID_PERSIST`` consecutive frames
-with a right check and the same ID, and then stays until the lane unlocks or a
-different ID has persisted as long.
+one plus one. Until the first right check after locking, the lane has no frame
+count and the deskew does not use it. A core ID is accepted after
+``ID_PERSIST`` consecutive frames in lock with a right check and the same ID.
+A frame with a wrong check restarts that run. An accepted ID stays until the
+lane unlocks or a different ID has persisted as long.
 
 Deskew and lane reorder
 -----------------------
@@ -613,8 +621,11 @@ size). The read side resynchronizes at its next frame boundary when:
 - software writes ``CTRL.RESYNC``.
 
 A lane whose spread exceeds the limit is a skew overflow. It is counted, raises
-``SKEW_OVERFLOW`` and stays erased. A duplicate or missing core ID among the
-enabled lanes raises ``ID_ALARM``, and every lane involved is erased.
+``SKEW_OVERFLOW`` and stays erased. Two locked enabled lanes with the same
+accepted core ID, or an accepted ID not below the number of enabled cores,
+raise ``ID_ALARM``, and every lane involved is erased. A lane that is not
+locked or has no accepted ID yet raises no alarm, and its logical lane is
+simply missing.
 
 Every resynchronization is a discontinuity, reported with the first block of
 the next frame. The read side never stops inside a frame, so every frame it
@@ -647,8 +658,8 @@ Configuration and apply
 
 Every field of the CFG registers is shadowed. Software writes the shadow set and
 then ``CTRL.APPLY``. The active set takes the shadow values at the next frame
-boundary of the deskew read side, and ``STATUS.APPLY_PENDING`` is high until
-then. A shadow write in the same clock as the load is not taken into that load.
+boundary of the deskew read side, or in the next clock while the read side is
+not synchronized, and ``STATUS.APPLY_PENDING`` is high until then. A shadow write in the same clock as the load is not taken into that load.
 A second apply while one is pending changes nothing. A change of modulation or
 core count breaks traffic, because the far end changes its frames too. Lanes
 unlock and relock, the blocks in between are flagged, and the decoder never
@@ -774,13 +785,11 @@ period.
    :header-rows: 1
 
    * - Address
-     - Counter
-   * - 0x100 + 8l
+     - Counter   * - 0x100 + 8l
      - CORR_ONES[l], bits of logical core l output as one that the decoder
-       flipped
+       flipped, over all N positions of every drained row
    * - 0x120 + 8l
-     - CORR_ZEROS[l], bits of logical core l output as zero that the decoder
-       flipped
+     - CORR_ZEROS[l], the same for bits output as zero
    * - 0x140
      - BLOCKS_DECODED, blocks drained
    * - 0x148

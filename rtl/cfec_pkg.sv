@@ -24,11 +24,11 @@ package cfec_pkg;
   localparam int LANES = N * N / 128;  // complex samples per core per clock
   localparam int LANES_PER_POL = LANES / 2;
   localparam int SAMPLE_W = 8;
-  localparam int ROWS_PER_WRITE = N / 16;
+  localparam int ROWS_PER_WRITE = (N >= 16) ? N / 16 : 1;  // one row per write in the proof build
   localparam int WRITE_BITS = ROWS_PER_WRITE * N;  // bits per row write
   localparam int SEGMENTS = 8;  // segments per row
   localparam int SEG_BITS = N / SEGMENTS;
-  localparam int WRITES_PER_BLOCK = N / ROWS_PER_WRITE;  // always 16
+  localparam int WRITES_PER_BLOCK = N / ROWS_PER_WRITE;
 
   // Overhead word of 256 bits per core, one clock at full size
   localparam int OH_BITS = 256;
@@ -71,7 +71,7 @@ package cfec_pkg;
 
   // Output stream
   localparam int TDATA_W = N * N / 16;
-  localparam int TKEEP_W = TDATA_W / 8;
+  localparam int TKEEP_W = (TDATA_W >= 8) ? TDATA_W / 8 : 1;
   localparam int TUSER_W = 2;
   localparam int TUSER_FLAGGED = 0;
   localparam int TUSER_TRUNCATED = 1;
