@@ -22,3 +22,6 @@ rtl/common/cfec_clock_gate.sv
 rtl/decoder/cfec_gf_pkg.sv
 rtl/decoder/cfec_bdd_engine.sv
 rtl/decoder/cfec_engine_bank.sv
+rtl/front/cfec_tracker.sv
+rtl/front/cfec_combiner.sv
+rtl/front/cfec_aligner.sv

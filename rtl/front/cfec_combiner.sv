@@ -1,0 +1,194 @@
+// Max-log demapper and 3-bit quantizer of one core.
+module cfec_combiner
+  import cfec_pkg::*;
+#(
+    parameter int CORE = 0
+) (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    in_valid,
+    input logic               [LANES*SAMPLE_W-1:0] in_i,
+    input logic               [LANES*SAMPLE_W-1:0] in_q,
+          cfec_quant_if.sink                       quant,
+          cfec_cfg_if.unit                         cfg,
+          cfec_soft_if.source                      soft_out
+);
+
+  localparam int RAW_STAGES = QUANT_DELAY - 1;  // register stages before the compare stage
+  localparam int QAM_LANES = LANES_PER_POL / 2;  // symbol lanes per polarization in 16QAM
+  localparam int AMPLITUDE_W = SAMPLE_W;  // |y| reaches 128
+  localparam int DISTANCE_W = SAMPLE_W - 1;  // ||y| - 64| reaches 64
+  localparam int COMPONENTS = 2;  // I and Q
+  localparam int DRAIN_W = $clog2(QUANT_DELAY + 2);
+  localparam logic [AMPLITUDE_W-1:0] INNER_EDGE = AMPLITUDE_W'(64);
+
+  typedef logic [POLS-1:0][LANES_PER_POL-1:0][COMPONENTS-1:0][SAMPLE_W-1:0] sample_set_t;
+
+  // CLOCK GATE
+  // A disabled core keeps its clock until the samples taken before the
+  // disable have left, so every sample taken is delivered.
+  logic               core_enabled;
+  logic               clock_enable;
+  logic [DRAIN_W-1:0] drain_count;
+  logic               gated_clk;
+
+  assign core_enabled = cfg.core_enable[CORE];
+  assign clock_enable = core_enabled || drain_count != '0 || !rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || core_enabled) begin
+      drain_count <= DRAIN_W'(QUANT_DELAY + 1);
+    end else if (drain_count != '0) begin
+      drain_count <= drain_count - 1'b1;
+    end
+  end
+
+  cfec_clock_gate u_clock_gate (
+      .clk        (clk),
+      .enable     (clock_enable),
+      .test_enable(1'b0),
+      .gated_clk  (gated_clk)
+  );
+
+  // SAMPLE DELAY
+  // Samples wait here for the thresholds of their group, which the tracker
+  // releases QUANT_DELAY clocks after the group's first sample.
+  sample_set_t                  in_samples;
+  logic        [RAW_STAGES-1:0] raw_valid;
+  logic        [RAW_STAGES-1:0] raw_qam;
+  sample_set_t [RAW_STAGES-1:0] raw_samples;
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_in_pol
+    for (genvar lane = 0; lane < LANES_PER_POL; lane++) begin : g_in_lane
+      localparam int PORT_LANE = pol * LANES_PER_POL + lane;
+      assign in_samples[pol][lane][0] = in_i[PORT_LANE*SAMPLE_W+:SAMPLE_W];
+      assign in_samples[pol][lane][1] = in_q[PORT_LANE*SAMPLE_W+:SAMPLE_W];
+    end
+  end
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      raw_valid <= '0;
+    end else begin
+      raw_valid <= {raw_valid[RAW_STAGES-2:0], in_valid && core_enabled};
+    end
+  end
+
+  always_ff @(posedge gated_clk) begin
+    raw_qam <= {raw_qam[RAW_STAGES-2:0], cfg.modulation == MOD_16QAM};
+    raw_samples <= {raw_samples[RAW_STAGES-2:0], in_samples};
+  end
+
+  // AMPLITUDES
+  logic                                                                compare_valid;
+  logic                                                                compare_qam;
+  logic [POLS-1:0][LANES_PER_POL-1:0][COMPONENTS-1:0]                  compare_sign;
+  logic [POLS-1:0][LANES_PER_POL-1:0][COMPONENTS-1:0][AMPLITUDE_W-1:0] compare_amplitude;
+  logic [POLS-1:0][    QAM_LANES-1:0][COMPONENTS-1:0][ DISTANCE_W-1:0] compare_distance;
+  logic [POLS-1:0][LANES_PER_POL-1:0][COMPONENTS-1:0][AMPLITUDE_W-1:0] next_amplitude;
+
+  always_comb begin
+    for (int pol = 0; pol < POLS; pol++) begin
+      for (int lane = 0; lane < LANES_PER_POL; lane++) begin
+        for (int component = 0; component < COMPONENTS; component++) begin
+          logic [SAMPLE_W-1:0] sample;
+          sample = raw_samples[RAW_STAGES-1][pol][lane][component];
+          next_amplitude[pol][lane][component] = sample[SAMPLE_W-1] ? AMPLITUDE_W'(-sample) :
+              AMPLITUDE_W'(sample);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      compare_valid <= 1'b0;
+    end else begin
+      compare_valid <= raw_valid[RAW_STAGES-1];
+    end
+  end
+
+  always_ff @(posedge gated_clk) begin
+    compare_qam <= raw_qam[RAW_STAGES-1];
+    compare_amplitude <= next_amplitude;
+    for (int pol = 0; pol < POLS; pol++) begin
+      for (int lane = 0; lane < LANES_PER_POL; lane++) begin
+        for (int component = 0; component < COMPONENTS; component++) begin
+          compare_sign[pol][lane][component] <=
+              raw_samples[RAW_STAGES-1][pol][lane][component][SAMPLE_W-1];
+        end
+      end
+      for (int lane = 0; lane < QAM_LANES; lane++) begin
+        for (int component = 0; component < COMPONENTS; component++) begin
+          logic [AMPLITUDE_W-1:0] amplitude;
+          amplitude = next_amplitude[pol][lane][component];
+          compare_distance[pol][lane][component] <= DISTANCE_W'(amplitude >= INNER_EDGE ?
+              amplitude - INNER_EDGE : INNER_EDGE - amplitude);
+        end
+      end
+    end
+  end
+
+  // QUANTIZER
+  function automatic logic [MAG_W-1:0] magnitude(
+      input logic [AMPLITUDE_W-1:0] amplitude,
+      input logic [THRESHOLDS-1:0][THRESHOLD_W-1:0] thresholds);
+    logic [MAG_W-1:0] count;
+    count = '0;
+    for (int level = 0; level < THRESHOLDS; level++) begin
+      count = count + MAG_W'(amplitude >= AMPLITUDE_W'(thresholds[level]));
+    end
+    return count;
+  endfunction
+
+  soft_t [CORE_BITS-1:0] qpsk_bits;
+  soft_t [CORE_BITS-1:0] qam_bits;
+
+  always_comb begin
+    qam_bits = '0;
+    for (int pol = 0; pol < POLS; pol++) begin
+      for (int lane = 0; lane < LANES_PER_POL; lane++) begin
+        for (int component = 0; component < COMPONENTS; component++) begin
+          qpsk_bits[pol*TRIB_BITS+COMPONENTS*lane+component] = {
+            compare_sign[pol][lane][component],
+            magnitude(compare_amplitude[pol][lane][component], quant.qpsk_threshold[pol])
+          };
+        end
+      end
+      for (int lane = 0; lane < QAM_LANES; lane++) begin
+        for (int component = 0; component < COMPONENTS; component++) begin
+          logic [AMPLITUDE_W-1:0] amplitude;
+          amplitude = compare_amplitude[pol][lane][component];
+          qam_bits[pol*TRIB_BITS+4*lane+2*component] = {
+            compare_sign[pol][lane][component], magnitude(amplitude, quant.qam_sign_threshold[pol])
+          };
+          qam_bits[pol*TRIB_BITS+4*lane+2*component+1] = {
+            amplitude >= INNER_EDGE,
+            magnitude(
+              AMPLITUDE_W'(compare_distance[pol][lane][component]), quant.qam_outer_threshold[pol]
+            )
+          };
+        end
+      end
+    end
+  end
+
+  // OUTPUT
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      soft_out.valid <= 1'b0;
+    end else begin
+      soft_out.valid <= compare_valid;
+    end
+  end
+
+  always_ff @(posedge gated_clk) begin
+    soft_out.erased <= quant.erase;
+    if (quant.erase) begin
+      soft_out.soft_bits <= '0;
+    end else begin
+      soft_out.soft_bits <= compare_qam ? qam_bits : qpsk_bits;
+    end
+  end
+
+endmodule

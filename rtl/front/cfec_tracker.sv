@@ -1,0 +1,597 @@
+// Noise variance, quantizer thresholds, core faults and BER counts of all tributaries.
+module cfec_tracker
+  import cfec_pkg::*;
+(
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    input  logic                                                 in_valid,
+    input  logic                [CORES*LANES*SAMPLE_W-1:0]       in_i,
+    input  logic                [CORES*LANES*SAMPLE_W-1:0]       in_q,
+    input  logic                                                 enh_strobe,
+    input  logic                [               TRIBS-1:0][ 7:0] enh_factor,
+           cfec_cfg_if.unit                                      cfg,
+           cfec_quant_if.source                                  quant_0,
+           cfec_quant_if.source                                  quant_1,
+           cfec_quant_if.source                                  quant_2,
+           cfec_quant_if.source                                  quant_3,
+    output logic                [               CORES-1:0]       core_fault,
+    output logic                [               CORES-1:0]       fault_entered,
+    output logic                [               TRIBS-1:0][15:0] noise_var,
+    output logic                                                 ber_sample_event,
+    output logic                [               TRIBS-1:0][ 7:0] ber_margin_count,
+    output logic                [                     7:0]       ber_sample_count
+);
+
+  localparam int VALUES = 4;  // subset values per tributary and clock
+  localparam int GROUP_CLOCKS = 16;
+  localparam int GROUP_COUNT_W = $clog2(GROUP_CLOCKS + 1);
+  localparam int TAG_W = 2;  // group number modulo 4
+  localparam int FACTOR_W = 8;
+  localparam int RECIPROCAL_W = 11;  // round(16384 / F) reaches 1024
+  localparam int ERROR_MAX = 64;
+  localparam int ERROR_W = $clog2(ERROR_MAX + 1);
+  localparam int SQUARE_W = 13;
+  localparam int QUAD_W = SQUARE_W + 2;
+  localparam int SUM_W = 20;
+  localparam int MEAN_W = SUM_W - 6;
+  localparam int VAR_W = 16;
+  localparam int EWMA_W = 24;  // E never leaves [0, 2^24), 8 fraction bits
+  localparam int COUNT_W = 8;
+  localparam int RUN_W = 8;
+  localparam int RECIPROCAL_SPLIT = 6;
+  localparam int FACTOR_SPLIT = 4;
+  localparam int FACTOR_STAGES = 5;  // stages 2 to 6 of the threshold path
+  localparam int AMPLITUDE_W = SAMPLE_W;
+  localparam logic [FACTOR_W-1:0] FACTOR_FLOOR = FACTOR_W'(16);
+  localparam logic [EWMA_W-1:0] EWMA_RESET = EWMA_W'(65536);
+  localparam logic [TAG_W-1:0] TAG_BEFORE_FIRST = '1;  // group -1
+
+  typedef logic [SAMPLE_W-1:0] sample_t;
+  typedef logic [THRESHOLDS-1:0][THRESHOLD_W-1:0] threshold_set_t;
+
+  // TABLES
+  function automatic logic [ERROR_MAX:0][SQUARE_W-1:0] square_table();
+    logic [ERROR_MAX:0][SQUARE_W-1:0] table_value;
+    for (int value = 0; value <= ERROR_MAX; value++) begin
+      table_value[value] = SQUARE_W'(value * value);
+    end
+    return table_value;
+  endfunction
+
+  function automatic logic [255:0][RECIPROCAL_W-1:0] reciprocal_table();
+    logic [255:0][RECIPROCAL_W-1:0] table_value;
+    for (int factor = 0; factor < 256; factor++) begin
+      int floored;
+      floored = factor < 16 ? 16 : factor;
+      table_value[factor] = RECIPROCAL_W'((32768 + floored) / (2 * floored));
+    end
+    return table_value;
+  endfunction
+
+  localparam logic [ERROR_MAX:0][SQUARE_W-1:0] SQUARES = square_table();
+  localparam logic [255:0][RECIPROCAL_W-1:0] RECIPROCALS = reciprocal_table();
+
+  // INPUT REGISTERS
+  logic                                         in_valid_1;
+  logic                                         strobe_1;
+  logic                                         qam_1;
+  logic [TRIBS-1:0][  VALUES-1:0][SAMPLE_W-1:0] values_1;
+  logic [TRIBS-1:0][FACTOR_W-1:0]               factor_1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_1 <= 1'b0;
+      strobe_1   <= 1'b0;
+    end else begin
+      in_valid_1 <= in_valid;
+      strobe_1   <= in_valid && enh_strobe;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    qam_1 <= cfg.modulation == MOD_16QAM;
+    for (int trib = 0; trib < TRIBS; trib++) begin
+      int base;
+      base = (trib / POLS) * LANES + (trib % POLS) * LANES_PER_POL;
+      values_1[trib][0] <= in_i[base*SAMPLE_W+:SAMPLE_W];
+      values_1[trib][1] <= in_q[base*SAMPLE_W+:SAMPLE_W];
+      values_1[trib][2] <= in_i[(base+LANES/8)*SAMPLE_W+:SAMPLE_W];
+      values_1[trib][3] <= in_q[(base+LANES/8)*SAMPLE_W+:SAMPLE_W];
+      factor_1[trib] <= enh_factor[trib] < FACTOR_FLOOR ? FACTOR_FLOOR : enh_factor[trib];
+    end
+  end
+
+  // GROUPS
+  logic                     group_open;
+  logic [GROUP_COUNT_W-1:0] group_clocks;
+  logic [        TAG_W-1:0] next_tag;
+  logic [        TAG_W-1:0] open_tag;
+  logic                     in_group_2;
+  logic                     first_2;
+  logic                     closes_open_2;
+  logic                     last_2;
+  logic [        TAG_W-1:0] tag_2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_open    <= 1'b0;
+      group_clocks  <= '0;
+      next_tag      <= '0;
+      open_tag      <= '0;
+      in_group_2    <= 1'b0;
+      first_2       <= 1'b0;
+      closes_open_2 <= 1'b0;
+      last_2        <= 1'b0;
+      tag_2         <= '0;
+    end else begin
+      in_group_2 <= strobe_1 || (in_valid_1 && group_open);
+      first_2 <= strobe_1;
+      closes_open_2 <= strobe_1 && group_open;
+      last_2        <= !strobe_1 && in_valid_1 && group_open
+          && group_clocks == GROUP_COUNT_W'(GROUP_CLOCKS - 1);
+      tag_2 <= strobe_1 ? next_tag : open_tag;
+      if (strobe_1) begin
+        group_open   <= 1'b1;
+        group_clocks <= GROUP_COUNT_W'(1);
+        open_tag     <= next_tag;
+        next_tag     <= next_tag + 1'b1;
+      end else if (in_valid_1 && group_open) begin
+        group_clocks <= group_clocks + 1'b1;
+        if (group_clocks == GROUP_COUNT_W'(GROUP_CLOCKS - 1)) begin
+          group_open <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // SQUARED ERRORS
+  logic [TRIBS-1:0][      VALUES-1:0][SQUARE_W-1:0] squares_2;
+  logic [TRIBS-1:0][      VALUES-1:0]               below_edge_2;
+  logic [TRIBS-1:0][RECIPROCAL_W-1:0]               reciprocal_2;
+
+  function automatic logic [ERROR_W-1:0] error_magnitude(input sample_t sample, input logic qam);
+    logic signed [SAMPLE_W:0] value;
+    logic signed [SAMPLE_W:0] level;
+    logic signed [SAMPLE_W:0] error;
+    value = {sample[SAMPLE_W-1], sample};
+    if (!qam) begin
+      level = value >= 0 ? 9'sd64 : -9'sd64;
+    end else if (value < -9'sd64) begin
+      level = -9'sd96;
+    end else if (value < 0) begin
+      level = -9'sd32;
+    end else if (value < 9'sd64) begin
+      level = 9'sd32;
+    end else begin
+      level = 9'sd96;
+    end
+    error = value - level;
+    return ERROR_W'(error < 0 ? -error : error);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int trib = 0; trib < TRIBS; trib++) begin
+      for (int value = 0; value < VALUES; value++) begin
+        sample_t sample;
+        logic [AMPLITUDE_W-1:0] amplitude;
+        sample = values_1[trib][value];
+        amplitude = sample[SAMPLE_W-1] ? AMPLITUDE_W'(-sample) : AMPLITUDE_W'(sample);
+        squares_2[trib][value] <= SQUARES[error_magnitude(sample, qam_1)];
+        below_edge_2[trib][value] <= amplitude < cfg.ber_edge;
+      end
+      reciprocal_2[trib] <= RECIPROCALS[factor_1[trib]];
+    end
+  end
+
+  // QUAD SUMS
+  logic                               in_group_3;
+  logic                               first_3;
+  logic                               closes_open_3;
+  logic                               last_3;
+  logic [TAG_W-1:0]                   tag_3;
+  logic [TRIBS-1:0][      QUAD_W-1:0] quad_3;
+  logic [TRIBS-1:0][             2:0] margin_3;
+  logic [TRIBS-1:0][RECIPROCAL_W-1:0] reciprocal_3;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_group_3    <= 1'b0;
+      first_3       <= 1'b0;
+      closes_open_3 <= 1'b0;
+      last_3        <= 1'b0;
+      tag_3         <= '0;
+    end else begin
+      in_group_3    <= in_group_2;
+      first_3       <= first_2;
+      closes_open_3 <= closes_open_2;
+      last_3        <= last_2;
+      tag_3         <= tag_2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int trib = 0; trib < TRIBS; trib++) begin
+      quad_3[trib] <= QUAD_W'(squares_2[trib][0]) + QUAD_W'(squares_2[trib][1])
+          + QUAD_W'(squares_2[trib][2]) + QUAD_W'(squares_2[trib][3]);
+      margin_3[trib] <= 3'(below_edge_2[trib][0]) + 3'(below_edge_2[trib][1])
+          + 3'(below_edge_2[trib][2]) + 3'(below_edge_2[trib][3]);
+    end
+    reciprocal_3 <= reciprocal_2;
+  end
+
+  // GROUP SUMS
+  logic [  TRIBS-1:0][       SUM_W-1:0] sum;
+  logic [  TRIBS-1:0][     COUNT_W-1:0] margin_sum;
+  logic [COUNT_W-1:0]                   value_count;
+  logic [  TRIBS-1:0][RECIPROCAL_W-1:0] open_reciprocal;
+  logic                                 close_4;
+  logic [  TAG_W-1:0]                   close_tag_4;
+  logic [  TRIBS-1:0][       SUM_W-1:0] close_sum_4;
+  logic [  TRIBS-1:0][     COUNT_W-1:0] close_margin_4;
+  logic [COUNT_W-1:0]                   close_count_4;
+  logic [  TRIBS-1:0][RECIPROCAL_W-1:0] close_reciprocal_4;
+  logic                                 close_now;
+  logic [  TRIBS-1:0][       SUM_W-1:0] sum_through;
+  logic [  TRIBS-1:0][     COUNT_W-1:0] margin_through;
+
+  assign close_now = in_group_3 && ((first_3 && closes_open_3) || last_3);
+
+  always_comb begin
+    for (int trib = 0; trib < TRIBS; trib++) begin
+      sum_through[trib] = sum[trib] + SUM_W'(quad_3[trib]);
+      margin_through[trib] = margin_sum[trib] + COUNT_W'(margin_3[trib]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      close_4     <= 1'b0;
+      close_tag_4 <= '0;
+    end else begin
+      close_4     <= close_now;
+      close_tag_4 <= tag_3 - TAG_W'(first_3);
+    end
+  end
+
+  // A strobe closes the open group with the sums before its own sample
+  always_ff @(posedge clk) begin
+    if (in_group_3) begin
+      if (first_3) begin
+        for (int trib = 0; trib < TRIBS; trib++) begin
+          sum[trib] <= SUM_W'(quad_3[trib]);
+          margin_sum[trib] <= COUNT_W'(margin_3[trib]);
+        end
+        value_count <= COUNT_W'(VALUES);
+        open_reciprocal <= reciprocal_3;
+      end else begin
+        sum <= sum_through;
+        margin_sum <= margin_through;
+        value_count <= value_count + COUNT_W'(VALUES);
+      end
+    end
+    if (close_now) begin
+      close_reciprocal_4 <= open_reciprocal;
+      if (first_3) begin
+        close_sum_4 <= sum;
+        close_margin_4 <= margin_sum;
+        close_count_4 <= value_count;
+      end else begin
+        close_sum_4 <= sum_through;
+        close_margin_4 <= margin_through;
+        close_count_4 <= value_count + COUNT_W'(VALUES);
+      end
+    end
+  end
+
+  assign ber_sample_event = close_4;
+  assign ber_margin_count = close_margin_4;
+  assign ber_sample_count = close_count_4;
+
+  // MEAN TIMES RECIPROCAL
+  logic                                                       close_5;
+  logic [TAG_W-1:0]                                           close_tag_5;
+  logic [TRIBS-1:0]                                           bad_5;
+  logic [TRIBS-1:0][             MEAN_W+RECIPROCAL_SPLIT-1:0] product_low_5;
+  logic [TRIBS-1:0][MEAN_W+RECIPROCAL_W-RECIPROCAL_SPLIT-1:0] product_high_5;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      close_5     <= 1'b0;
+      close_tag_5 <= '0;
+    end else begin
+      close_5     <= close_4;
+      close_tag_5 <= close_tag_4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int trib = 0; trib < TRIBS; trib++) begin
+      logic [MEAN_W-1:0] mean;
+      mean = close_sum_4[trib][SUM_W-1:SUM_W-MEAN_W];
+      bad_5[trib] <= 16'(mean) > cfg.fault_level;
+      product_low_5[trib] <= (MEAN_W + RECIPROCAL_SPLIT)'(mean)
+          * (MEAN_W + RECIPROCAL_SPLIT)'(close_reciprocal_4[trib][RECIPROCAL_SPLIT-1:0]);
+      product_high_5[trib] <= (MEAN_W + RECIPROCAL_W - RECIPROCAL_SPLIT)'(mean)
+          * (MEAN_W + RECIPROCAL_W - RECIPROCAL_SPLIT)'(
+          close_reciprocal_4[trib][RECIPROCAL_W-1:RECIPROCAL_SPLIT]);
+    end
+  end
+
+  // SCALED MEAN
+  localparam int PRODUCT_W = MEAN_W + RECIPROCAL_W;
+
+  logic                        close_6;
+  logic [TAG_W-1:0]            close_tag_6;
+  logic [CORES-1:0]            bad_core_6;
+  logic [TRIBS-1:0][VAR_W-1:0] scaled_6;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      close_6     <= 1'b0;
+      close_tag_6 <= '0;
+    end else begin
+      close_6     <= close_5;
+      close_tag_6 <= close_tag_5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int core = 0; core < CORES; core++) begin
+      bad_core_6[core] <= bad_5[POLS*core] || bad_5[POLS*core+1];
+    end
+    for (int trib = 0; trib < TRIBS; trib++) begin
+      logic [PRODUCT_W-1:0] product;
+      logic [PRODUCT_W-9:0] shifted;
+      product = PRODUCT_W'(product_low_5[trib])
+          + (PRODUCT_W'(product_high_5[trib]) << RECIPROCAL_SPLIT);
+      shifted = (PRODUCT_W - 8)'(product >> 8);
+      scaled_6[trib] <= shifted > (PRODUCT_W - 8)'({VAR_W{1'b1}}) ? '1 : VAR_W'(shifted);
+    end
+  end
+
+  // EWMA AND FAULT STATE
+  // The state after the two latest groups is kept, because the thresholds of
+  // group g read the state after group g-2 while group g-1 may already have
+  // closed.
+  localparam int DIFF_W = EWMA_W + 2;
+
+  logic [TRIBS-1:0][EWMA_W-1:0] ewma_latest;
+  logic [TRIBS-1:0][EWMA_W-1:0] ewma_previous;
+  logic [TAG_W-1:0]             latest_tag;
+  logic [CORES-1:0]             fault_latest;
+  logic [CORES-1:0]             fault_previous;
+  logic [CORES-1:0][ RUN_W-1:0] bad_run;
+  logic [CORES-1:0][ RUN_W-1:0] good_run;
+  logic [TRIBS-1:0][EWMA_W-1:0] ewma_next;
+  logic [CORES-1:0]             fault_next;
+  logic [CORES-1:0][ RUN_W-1:0] bad_run_next;
+  logic [CORES-1:0][ RUN_W-1:0] good_run_next;
+  logic [CORES-1:0]             entered_next;
+
+  always_comb begin
+    for (int trib = 0; trib < TRIBS; trib++) begin
+      logic signed [DIFF_W-1:0] current;
+      logic signed [DIFF_W-1:0] difference;
+      logic signed [DIFF_W-1:0] step;
+      // The update stays in [0, 2^24) for shifts of 0 to 7, so the sign and
+      // carry bits are dropped
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic signed [DIFF_W-1:0] updated;
+      /* verilator lint_on UNUSEDSIGNAL */
+      current = $signed(DIFF_W'(ewma_latest[trib]));
+      difference = $signed(DIFF_W'({scaled_6[trib], 8'h00})) - current;
+      step = difference >>> cfg.ewma_shift;
+      updated = current + step;
+      ewma_next[trib] = EWMA_W'(updated);
+    end
+    for (int core = 0; core < CORES; core++) begin
+      logic [RUN_W-1:0] bad_count;
+      logic [RUN_W-1:0] good_count;
+      bad_count = bad_run[core] == '1 ? bad_run[core] : bad_run[core] + 1'b1;
+      good_count = good_run[core] == '1 ? good_run[core] : good_run[core] + 1'b1;
+      fault_next[core] = fault_latest[core];
+      bad_run_next[core] = '0;
+      good_run_next[core] = '0;
+      entered_next[core] = 1'b0;
+      if (!fault_latest[core]) begin
+        if (bad_core_6[core]) begin
+          if (bad_count >= cfg.fault_enter) begin
+            fault_next[core]   = 1'b1;
+            entered_next[core] = 1'b1;
+          end else begin
+            bad_run_next[core] = bad_count;
+          end
+        end
+      end else if (!bad_core_6[core]) begin
+        if (good_count >= cfg.fault_exit) begin
+          fault_next[core] = 1'b0;
+        end else begin
+          good_run_next[core] = good_count;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ewma_latest    <= {TRIBS{EWMA_RESET}};
+      ewma_previous  <= {TRIBS{EWMA_RESET}};
+      latest_tag     <= TAG_BEFORE_FIRST;
+      fault_latest   <= '0;
+      fault_previous <= '0;
+      bad_run        <= '0;
+      good_run       <= '0;
+      fault_entered  <= '0;
+    end else begin
+      fault_entered <= close_6 ? entered_next : '0;
+      if (close_6) begin
+        ewma_previous  <= ewma_latest;
+        ewma_latest    <= ewma_next;
+        latest_tag     <= close_tag_6;
+        fault_previous <= fault_latest;
+        fault_latest   <= fault_next;
+        bad_run        <= bad_run_next;
+        good_run       <= good_run_next;
+      end
+    end
+  end
+
+  assign core_fault = fault_latest;
+
+  always_comb begin
+    for (int trib = 0; trib < TRIBS; trib++) begin
+      noise_var[trib] = ewma_latest[trib][EWMA_W-1:8];
+    end
+  end
+
+  // FACTOR DELAY
+  // The thresholds of group g start at stage 6, the first stage at which the
+  // state after group g-2 is certain to have landed, even when group g-1 is a
+  // single clock long.
+  logic [FACTOR_STAGES-1:0]                          start_pipe;
+  logic [FACTOR_STAGES-1:0][TAG_W-1:0]               tag_pipe;
+  logic [FACTOR_STAGES-1:0][TRIBS-1:0][FACTOR_W-1:0] factor_pipe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_pipe <= '0;
+      tag_pipe   <= '0;
+    end else begin
+      start_pipe <= {start_pipe[FACTOR_STAGES-2:0], strobe_1};
+      tag_pipe   <= {tag_pipe[FACTOR_STAGES-2:0], next_tag};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    factor_pipe <= {factor_pipe[FACTOR_STAGES-2:0], factor_1};
+  end
+
+  // EFFECTIVE VARIANCE
+  localparam int EFFECTIVE_W = EWMA_W + FACTOR_W;
+
+  logic                                               start_7;
+  logic                                               start_8;
+  logic                                               start_9;
+  logic [CORES-1:0]                                   erase_7;
+  logic [CORES-1:0]                                   erase_8;
+  logic [CORES-1:0]                                   erase_9;
+  logic [TRIBS-1:0][         EWMA_W+FACTOR_SPLIT-1:0] effective_low_7;
+  logic [TRIBS-1:0][EWMA_W+FACTOR_W-FACTOR_SPLIT-1:0] effective_high_7;
+  logic [TRIBS-1:0][                       VAR_W-1:0] sigma_8;
+  logic [TRIBS-1:0][                       VAR_W-1:0] sigma_9;
+  logic [TRIBS-1:0][                       VAR_W+1:0] triple_9;
+  logic                                               use_previous;
+
+  assign use_previous = latest_tag == tag_pipe[FACTOR_STAGES-1] - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_7 <= 1'b0;
+      start_8 <= 1'b0;
+      start_9 <= 1'b0;
+    end else begin
+      start_7 <= start_pipe[FACTOR_STAGES-1];
+      start_8 <= start_7;
+      start_9 <= start_8;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    erase_7 <= use_previous ? fault_previous : fault_latest;
+    erase_8 <= erase_7;
+    erase_9 <= erase_8;
+    for (int trib = 0; trib < TRIBS; trib++) begin
+      logic [EWMA_W-1:0] ewma;
+      logic [FACTOR_W-1:0] factor;
+      logic [EFFECTIVE_W-1:0] effective;
+      logic [EFFECTIVE_W-15:0] shifted;
+      ewma   = use_previous ? ewma_previous[trib] : ewma_latest[trib];
+      factor = factor_pipe[FACTOR_STAGES-1][trib];
+      effective_low_7[trib] <= (EWMA_W + FACTOR_SPLIT)'(ewma)
+          * (EWMA_W + FACTOR_SPLIT)'(factor[FACTOR_SPLIT-1:0]);
+      effective_high_7[trib] <= (EWMA_W + FACTOR_W - FACTOR_SPLIT)'(ewma)
+          * (EWMA_W + FACTOR_W - FACTOR_SPLIT)'(factor[FACTOR_W-1:FACTOR_SPLIT]);
+      effective = EFFECTIVE_W'(effective_low_7[trib])
+          + (EFFECTIVE_W'(effective_high_7[trib]) << FACTOR_SPLIT);
+      shifted = (EFFECTIVE_W - 14)'(effective >> 14);
+      sigma_8[trib]  <= shifted > (EFFECTIVE_W - 14)'({VAR_W{1'b1}}) ? '1 : VAR_W'(shifted);
+      sigma_9[trib]  <= sigma_8[trib];
+      triple_9[trib] <= (VAR_W + 2)'(sigma_8[trib]) + ((VAR_W + 2)'(sigma_8[trib]) << 1);
+    end
+  end
+
+  // THRESHOLDS
+  function automatic logic [THRESHOLD_W-1:0] saturate(input logic [VAR_W+1:0] value);
+    return value > (VAR_W + 2)'({THRESHOLD_W{1'b1}}) ? '1 : THRESHOLD_W'(value);
+  endfunction
+
+  // LLR thresholds 2, 4 and 6 as amplitudes: u = k * sigma >> (7 - log2 k) in QPSK
+  function automatic threshold_set_t reference_thresholds(
+      input logic [VAR_W-1:0] sigma, input logic [VAR_W+1:0] triple, input int shift);
+    threshold_set_t set;
+    set[0] = saturate((VAR_W + 2)'(sigma >> shift));
+    set[1] = saturate((VAR_W + 2)'(sigma >> (shift - 1)));
+    set[2] = saturate(triple >> shift);
+    return set;
+  endfunction
+
+  // The sign bit of 16QAM has half the slope beyond the inner level
+  function automatic threshold_set_t sign_thresholds(input logic [VAR_W-1:0] sigma,
+                                                     input logic [VAR_W+1:0] triple);
+    threshold_set_t set;
+    logic [VAR_W+1:0] reference[THRESHOLDS];
+    reference[0] = (VAR_W + 2)'(sigma >> 5);
+    reference[1] = (VAR_W + 2)'(sigma >> 4);
+    reference[2] = triple >> 5;
+    for (int level = 0; level < THRESHOLDS; level++) begin
+      set[level] = reference[level] <= (VAR_W + 2)'(64) ? saturate(reference[level]) :
+          saturate((reference[level] >> 1) + (VAR_W + 2)'(32));
+    end
+    return set;
+  endfunction
+
+  localparam logic [VAR_W-1:0] SIGMA_RESET = VAR_W'(256);  // E = 256.0 and F = 1.0
+  localparam logic [VAR_W+1:0] TRIPLE_RESET = (VAR_W + 2)'(3 * 256);
+
+  logic [TRIBS-1:0][THRESHOLDS-1:0][THRESHOLD_W-1:0] qpsk_threshold;
+  logic [TRIBS-1:0][THRESHOLDS-1:0][THRESHOLD_W-1:0] qam_outer_threshold;
+  logic [TRIBS-1:0][THRESHOLDS-1:0][THRESHOLD_W-1:0] qam_sign_threshold;
+  logic [CORES-1:0]                                  erase;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int trib = 0; trib < TRIBS; trib++) begin
+        qpsk_threshold[trib]      <= reference_thresholds(SIGMA_RESET, TRIPLE_RESET, 6);
+        qam_outer_threshold[trib] <= reference_thresholds(SIGMA_RESET, TRIPLE_RESET, 5);
+        qam_sign_threshold[trib]  <= sign_thresholds(SIGMA_RESET, TRIPLE_RESET);
+      end
+      erase <= '0;
+    end else if (start_9) begin
+      for (int trib = 0; trib < TRIBS; trib++) begin
+        qpsk_threshold[trib]      <= reference_thresholds(sigma_9[trib], triple_9[trib], 6);
+        qam_outer_threshold[trib] <= reference_thresholds(sigma_9[trib], triple_9[trib], 5);
+        qam_sign_threshold[trib]  <= sign_thresholds(sigma_9[trib], triple_9[trib]);
+      end
+      erase <= erase_9;
+    end
+  end
+
+  // QUANTIZER PORTS
+  assign quant_0.qpsk_threshold      = qpsk_threshold[1:0];
+  assign quant_0.qam_outer_threshold = qam_outer_threshold[1:0];
+  assign quant_0.qam_sign_threshold  = qam_sign_threshold[1:0];
+  assign quant_0.erase               = erase[0];
+  assign quant_1.qpsk_threshold      = qpsk_threshold[3:2];
+  assign quant_1.qam_outer_threshold = qam_outer_threshold[3:2];
+  assign quant_1.qam_sign_threshold  = qam_sign_threshold[3:2];
+  assign quant_1.erase               = erase[1];
+  assign quant_2.qpsk_threshold      = qpsk_threshold[5:4];
+  assign quant_2.qam_outer_threshold = qam_outer_threshold[5:4];
+  assign quant_2.qam_sign_threshold  = qam_sign_threshold[5:4];
+  assign quant_2.erase               = erase[2];
+  assign quant_3.qpsk_threshold      = qpsk_threshold[7:6];
+  assign quant_3.qam_outer_threshold = qam_outer_threshold[7:6];
+  assign quant_3.qam_sign_threshold  = qam_sign_threshold[7:6];
+  assign quant_3.erase               = erase[3];
+
+endmodule
