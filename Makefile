@@ -24,7 +24,7 @@ TESTS ?=
 
 require = @command -v $(1) >/dev/null || { echo "error: $(1) not found on PATH" >&2; exit 1; }
 
-.PHONY: help lint elab test clean synth pnr formal coverage mutants model \
+.PHONY: help lint elab test clean synth pnr formal coverage mutants model sweep \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
@@ -37,6 +37,7 @@ help:
 	@echo "make coverage   line, branch and cover-point coverage"
 	@echo "make mutants    mutant runs against their tests"
 	@echo "make model      Murphi protocol models"
+	@echo "make sweep      decoder threshold sweep of the C model, report in build/sweep"
 	@echo "make clean      remove build/"
 
 # LINT
@@ -72,6 +73,9 @@ test:
 synth pnr formal coverage mutants model:
 	@test -f scripts/$@.sh || { echo "error: make $@ needs scripts/$@.sh, which does not exist yet" >&2; exit 1; }
 	bash scripts/$@.sh
+
+sweep:
+	$(MAKE) --no-print-directory -f dv/model/sweep.mk sweep
 
 clean:
 	rm -rf build

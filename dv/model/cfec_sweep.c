@@ -13,7 +13,7 @@
 #define RELIABLE_LLR 6.0
 #define SKIPPED_BLOCKS 8
 #define MAX_POINTS 64
-#define MAX_CONFIGS 10
+#define MAX_CONFIGS 12
 
 /* RANDOM NUMBERS */
 typedef struct random_state {
@@ -254,6 +254,23 @@ static int fill_grid(sweep_point_t *list, int config, double start, double stop,
   return count;
 }
 
+/* Thresholds of P = 2, 4, 8 and unlimited, in that order */
+static void report_budget(FILE *report, const char *label, const double *threshold) {
+  static const int budgets[3] = {2, 4, 8};
+  double unlimited = threshold[3];
+  int chosen = 0;
+  fprintf(report, "  %s: unlimited %.3f dB", label, unlimited);
+  for (int i = 0; i < 3; i++) {
+    fprintf(report, ", P=%d %+.3f dB", budgets[i], threshold[i] - unlimited);
+    if (!chosen && threshold[i] - unlimited <= 0.05) chosen = budgets[i];
+  }
+  if (chosen) {
+    fprintf(report, ", smallest P within 0.05 dB: %d\n", chosen);
+  } else {
+    fprintf(report, ", no P up to 8 within 0.05 dB\n");
+  }
+}
+
 static void usage(const char *program) {
   fprintf(stderr,
           "usage: %s [-n N] [-t threads] [-c coarse_blocks] [-f fine_blocks] [-o report]\n",
@@ -289,13 +306,16 @@ int main(int argc, char **argv) {
   if (threads < 1 || threads > 16) threads = 4;
 
   /* Configurations */
-  /* The first four are the measured targets, the rest show the effect of the marks */
+  /* Target 2 and the choice of P, then the same schedule without marks and
+     with marks at higher LLRs */
   configs[config_count++] = (sweep_config_t){"quantized P=4", 0, 4, 3, 0.0};
   configs[config_count++] = (sweep_config_t){"double P=4", 1, 4, 0, RELIABLE_LLR};
   configs[config_count++] = (sweep_config_t){"quantized P=2", 0, 2, 3, 0.0};
+  configs[config_count++] = (sweep_config_t){"quantized P=8", 0, 8, 3, 0.0};
   configs[config_count++] = (sweep_config_t){"quantized unlimited", 0, 0, 3, 0.0};
-  configs[config_count++] = (sweep_config_t){"quantized P=4 no marks", 0, 4, 0, 0.0};
   configs[config_count++] = (sweep_config_t){"quantized P=2 no marks", 0, 2, 0, 0.0};
+  configs[config_count++] = (sweep_config_t){"quantized P=4 no marks", 0, 4, 0, 0.0};
+  configs[config_count++] = (sweep_config_t){"quantized P=8 no marks", 0, 8, 0, 0.0};
   configs[config_count++] = (sweep_config_t){"quantized unlimited no marks", 0, 0, 0, 0.0};
   configs[config_count++] = (sweep_config_t){"double P=4 marks at LLR 9", 1, 4, 0, 9.0};
   configs[config_count++] = (sweep_config_t){"double P=4 marks at LLR 12", 1, 4, 0, 12.0};
@@ -389,20 +409,11 @@ int main(int argc, char **argv) {
   fprintf(report, "Results\n");
   fprintf(report, "  target 2 loss, quantized minus double at P=4: %.3f dB (limit 0.25)\n",
           threshold[0] - threshold[1]);
-  fprintf(report, "  P=2 minus unlimited: %.3f dB\n", threshold[2] - threshold[3]);
-  fprintf(report, "  P=4 minus unlimited: %.3f dB\n", threshold[0] - threshold[3]);
-  const char *chosen = "none";
-  if (threshold[2] - threshold[3] <= 0.05) {
-    chosen = "2";
-  } else if (threshold[0] - threshold[3] <= 0.05) {
-    chosen = "4";
-  }
-  fprintf(report, "  smallest P within 0.05 dB of unlimited: %s\n", chosen);
-  fprintf(report, "  marks off: P=4 %.3f dB, P=2 minus unlimited %.3f dB, P=4 minus unlimited %.3f dB\n",
-          threshold[4], threshold[5] - threshold[6], threshold[4] - threshold[6]);
-  fprintf(report, "  double P=4 with marks at LLR 9: %.3f dB, at LLR 12: %.3f dB\n", threshold[7],
-          threshold[8]);
-
+  double with_marks[4] = {threshold[2], threshold[0], threshold[3], threshold[4]};
+  report_budget(report, "with marks (REL_THR 3)", with_marks);
+  report_budget(report, "without marks", threshold + 5);
+  fprintf(report, "  double P=4 with marks at LLR 9: %.3f dB, at LLR 12: %.3f dB\n", threshold[9],
+          threshold[10]);
   if (!isnan(threshold[0])) {
     cfec_activity_t *activity = &activity_point.activity;
     double engine_slots = (double)activity->intervals * CFEC_ISSUE_SLOTS * CFEC_BANKS *

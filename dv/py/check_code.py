@@ -3,12 +3,17 @@
 
 import argparse
 import ctypes
+import os
 import pathlib
 import subprocess
 import sys
 
-import galois
-import numpy as np
+# One JIT thread: galois compiles its kernels on first use, and parallel
+# compilation beside the other tests took twice as long
+os.environ.setdefault("NUMBA_NUM_THREADS", "1")
+
+import galois  # noqa: E402
+import numpy as np  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 MODEL = ROOT / "dv" / "model"

@@ -1,0 +1,522 @@
+/* Stimulus and checks of the decoder core testbench, against the window model. */
+#include <stdarg.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "cfec_decoder_model.h"
+#include "svdpi.h"
+
+#define HISTORY 64
+#define MAX_ERRORS_SHOWN 20
+
+/* STIMULUS CASES */
+enum {
+  CASE_NOISELESS,
+  CASE_ERRORS,
+  CASE_MARKS,
+  CASE_GAPS,
+  CASE_REVIEW,
+  CASE_STALL,
+  CASE_RESET,
+  CASE_NO_GATE
+};
+
+static const char *case_names[] = {"noiseless", "errors", "marks", "gaps",
+                                   "review", "stall", "reset", "nogate"};
+
+/* Per-block error plan */
+enum { PATTERN_NONE, PATTERN_SINGLE, PATTERN_THREE_ROW, PATTERN_FOUR_W1, PATTERN_STALL3,
+       PATTERN_STALL4, PATTERN_DIAGONAL };
+
+typedef struct block_plan {
+  double error_rate;
+  double reliable_error;  /* share of random errors that are marked reliable */
+  int pattern;
+  int erased_write;       /* write with the erasure mark, or -1 */
+  int discontinuity;
+  int skip_before;        /* transmitted blocks lost before this one */
+} block_plan_t;
+
+typedef struct testbench {
+  int n;
+  int rows;
+  int write_bits;
+  int test_case;
+  int blocks;
+  int rel_threshold;
+  int gate_enable;
+  uint64_t random;
+  cfec_decoder_model_t *model;
+  const cfec_code_t *code;
+
+  /* Transmitter, which never restarts */
+  uint8_t *sent;  /* HISTORY blocks by transmitted number */
+  long transmitted;
+  uint8_t *payload;
+
+  /* Receiver stream */
+  long block_index;   /* blocks started by the stimulus */
+  int write_index;
+  long epoch_base;    /* transmitted number of receiver block 0 */
+  long receiver_block;
+  long receiver_tx[HISTORY];  /* transmitted number of each receiver block */
+  uint8_t *soft;      /* current block soft bits, N*N */
+  block_plan_t plan;
+
+  /* Pending write, applied to the model when driven */
+  int pending;
+  cfec_row_write_t write;
+  uint8_t *hard;
+  uint8_t *reliable;
+
+  /* Checks */
+  cfec_drained_block_t expected;
+  int have_expected;
+  int next_group;
+  long rtl_blocks;
+  long rtl_flagged;
+  long compared_blocks;
+  long unflagged_checked;
+  long errors;
+  long resets;
+  long latency;
+  long epoch_completed;  /* blocks completed since the last reset */
+  long drains_due;       /* drains of earlier epochs */
+} testbench_t;
+
+static testbench_t tb;
+
+__attribute__((format(printf, 1, 2))) static void fail(const char *format, ...) {
+  va_list arguments;
+  tb.errors++;
+  if (tb.errors > MAX_ERRORS_SHOWN) return;
+  printf("ERROR: ");
+  va_start(arguments, format);
+  vprintf(format, arguments);
+  va_end(arguments);
+  printf("\n");
+}
+
+/* RANDOM NUMBERS */
+static uint64_t next_random(void) {
+  tb.random ^= tb.random << 13;
+  tb.random ^= tb.random >> 7;
+  tb.random ^= tb.random << 17;
+  return tb.random;
+}
+
+static double uniform(void) { return (next_random() >> 11) * (1.0 / 9007199254740992.0); }
+
+static int below(int limit) { return (int)(next_random() % (uint64_t)limit); }
+
+/* PLAN */
+static double rate_scale(void) { return tb.n == 128 ? 1.0 : 4.0; }
+
+static block_plan_t plan_block(long k) {
+  block_plan_t plan = {0.0, 0.0, PATTERN_NONE, -1, 0, 0};
+  static const double rates[5] = {0.0, 0.001, 0.004, 0.007, 0.02};
+
+  switch (tb.test_case) {
+    case CASE_NOISELESS:
+      break;
+    case CASE_ERRORS:
+    case CASE_GAPS:
+    case CASE_RESET:
+    case CASE_NO_GATE:
+      plan.error_rate = rates[(k / 6) % 5] * rate_scale();
+      break;
+    case CASE_MARKS:
+      plan.error_rate = rates[1 + (k / 6) % 3] * rate_scale();
+      plan.reliable_error = 0.03;
+      if (k == 23) plan.erased_write = 5;
+      if (k == 31) plan.discontinuity = 1;
+      if (k == 31) plan.skip_before = 3;
+      break;
+    case CASE_REVIEW:
+      switch (k) {
+        case 10:
+          plan.pattern = PATTERN_SINGLE;
+          break;
+        case 18:
+          plan.pattern = PATTERN_THREE_ROW;
+          break;
+        case 26:
+          plan.pattern = PATTERN_FOUR_W1;
+          break;
+        case 34:
+          plan.pattern = PATTERN_DIAGONAL;
+          break;
+        default:
+          if (k >= 42 && k < 50) plan.error_rate = 0.012 * rate_scale();
+          break;
+      }
+      break;
+    case CASE_STALL:
+      if (k == 10 || k == 30) plan.pattern = PATTERN_STALL3;
+      if (k == 20) plan.pattern = PATTERN_STALL4;
+      if (k > 30 && k < 36) plan.error_rate = 0.003 * rate_scale();
+      break;
+    default:
+      break;
+  }
+  return plan;
+}
+
+/* Gap before a write, in clocks */
+static int plan_gap(void) {
+  if (tb.test_case == CASE_GAPS) {
+    int choice = below(100);
+    if (choice < 60) return below(3);
+    if (choice < 95) return below(40);
+    return 100 + below(400);
+  }
+  if (tb.test_case == CASE_MARKS) return below(4) == 0 ? below(3) : 0;
+  return 0;
+}
+
+/* Reset before a write: clocks low, or 0 */
+static int plan_reset(void) {
+  if (tb.test_case != CASE_RESET) return 0;
+  if (tb.block_index == 20 && tb.write_index == 7) return 1;
+  if (tb.block_index == 41 && tb.write_index == 0) return 5;
+  if (tb.block_index == 60 && tb.write_index == 12) return 3;
+  return 0;
+}
+
+/* TRANSMITTER */
+static uint8_t *sent_block(long number) { return tb.sent + (number % HISTORY) * tb.n * tb.n; }
+
+static void transmit_block(void) {
+  long number = tb.transmitted++;
+  const cfec_code_t *code = tb.code;
+  for (int i = 0; i < tb.n * code->payload_bits; i++) tb.payload[i] = next_random() & 1;
+  cfec_encode_block(code, number ? sent_block(number - 1) : NULL, tb.payload,
+                    sent_block(number));
+}
+
+/* SOFT BITS OF ONE BLOCK */
+static void set_soft(int row, int column, int error, int reliable) {
+  int index = row * tb.n + column;
+  int magnitude;
+  if (reliable) {
+    magnitude = tb.rel_threshold ? tb.rel_threshold + below(4 - tb.rel_threshold) : 3;
+  } else {
+    magnitude = tb.rel_threshold ? below(tb.rel_threshold) : below(4);
+  }
+  int hard = sent_block(tb.transmitted - 1)[index] ^ error;
+  tb.soft[index] = (uint8_t)((hard << 2) | magnitude);
+}
+
+static void flip_soft(int row, int column, int reliable) { set_soft(row, column, 1, reliable); }
+
+/* Four row errors whose syndrome decodes to two column-part positions */
+static void four_errors_in_row(int row) {
+  const cfec_code_t *code = tb.code;
+  int n = tb.n;
+  for (int attempt = 0; attempt < 100000; attempt++) {
+    int columns[4];
+    uint32_t syndrome = 0;
+    int distinct = 1;
+    for (int i = 0; i < 4; i++) {
+      columns[i] = below(n);
+      for (int j = 0; j < i; j++) distinct &= columns[j] != columns[i];
+      syndrome ^= code->position_syndrome[n + columns[i]];
+    }
+    if (!distinct) continue;
+    cfec_decision_t decision = cfec_decide(code, syndrome);
+    if (decision.outcome != CFEC_DECIDE_FLIP || decision.count != 2) continue;
+    if (decision.position[1] >= n) continue;
+    for (int i = 0; i < 4; i++) flip_soft(row, columns[i], 1);
+    return;
+  }
+  fail("no four-error row found at N=%d", n);
+}
+
+static void build_block(void) {
+  int n = tb.n;
+  block_plan_t *plan = &tb.plan;
+  uint8_t *block = sent_block(tb.transmitted - 1);
+
+  for (int row = 0; row < n; row++) {
+    for (int column = 0; column < n; column++) {
+      int error = plan->error_rate > 0.0 && uniform() < plan->error_rate;
+      int reliable = error ? uniform() < plan->reliable_error : below(2);
+      set_soft(row, column, error, reliable);
+    }
+  }
+  (void)block;
+
+  int scale = n / 32;
+  switch (plan->pattern) {
+    case PATTERN_SINGLE:
+      flip_soft(5, 40 * n / 128, 0);
+      break;
+    case PATTERN_THREE_ROW:
+      flip_soft(3, 2 * scale, 0);
+      flip_soft(3, 13 * scale, 0);
+      flip_soft(3, 27 * scale, 0);
+      break;
+    case PATTERN_FOUR_W1:
+      four_errors_in_row(7 * scale);
+      break;
+    case PATTERN_STALL3:
+    case PATTERN_STALL4: {
+      int size = plan->pattern == PATTERN_STALL3 ? 3 : 4;
+      for (int i = 0; i < size; i++) {
+        for (int j = 0; j < size; j++) flip_soft(4 * scale + 5 * i, 2 * scale + 7 * j, 0);
+      }
+      break;
+    }
+    case PATTERN_DIAGONAL:
+      /* one error in the diagonal tile of every issue clock */
+      for (int tile = 0; tile < CFEC_TILES; tile++) {
+        int lanes = n / CFEC_TILES;
+        flip_soft(tile * lanes + tile % lanes, tile * lanes + (tile + 1) % lanes, 0);
+      }
+      break;
+    default:
+      break;
+  }
+}
+
+/* DPI: SETUP */
+int tb_start(int n, int seed, const char *name, int *rel_threshold, int *gate_enable) {
+  memset(&tb, 0, sizeof(tb));
+  tb.test_case = -1;
+  for (int i = 0; i < (int)(sizeof(case_names) / sizeof(case_names[0])); i++) {
+    if (!strcmp(name, case_names[i])) tb.test_case = i;
+  }
+  if (tb.test_case < 0) {
+    printf("ERROR: unknown case %s\n", name);
+    return -1;
+  }
+
+  tb.n = n;
+  tb.rows = n / CFEC_WRITES_PER_BLOCK;
+  tb.write_bits = tb.rows * n;
+  tb.random = 0x9E3779B97F4A7C15ull ^ ((uint64_t)seed * 0x2545F4914F6CDD1Dull);
+  if (!tb.random) tb.random = 1;
+  for (int i = 0; i < 8; i++) next_random();
+
+  tb.rel_threshold = 3;
+  tb.gate_enable = tb.test_case != CASE_NO_GATE;
+  if (tb.test_case == CASE_MARKS) tb.rel_threshold = 1 + below(3);
+  tb.blocks = tb.test_case == CASE_RESET ? 80 : 60;
+  if (n == 128) tb.blocks = tb.blocks / 2 + 8;
+
+  cfec_decoder_config_t config = {n, 4, tb.gate_enable};
+  tb.model = cfec_decoder_new(&config);
+  if (!tb.model) {
+    printf("ERROR: no decoder model for N=%d\n", n);
+    return -1;
+  }
+  tb.code = cfec_decoder_code(tb.model);
+  tb.sent = calloc((size_t)HISTORY * n * n, 1);
+  tb.payload = malloc((size_t)n * tb.code->payload_bits);
+  tb.soft = malloc((size_t)n * n);
+  tb.hard = malloc((size_t)tb.write_bits);
+  tb.reliable = malloc((size_t)tb.write_bits);
+  tb.latency = -1;
+
+  *rel_threshold = tb.rel_threshold;
+  *gate_enable = tb.gate_enable;
+  printf("decoder test: case %s, N=%d, seed %d, %d blocks, REL_THR %d, GATE_EN %d\n", name, n,
+         seed, tb.blocks, tb.rel_threshold, tb.gate_enable);
+  return tb.blocks;
+}
+
+/* DPI: NEXT WRITE */
+static void put_bits(svBitVecVal *vector, int index, int value) {
+  if (value) {
+    vector[index / 32] |= 1u << (index % 32);
+  } else {
+    vector[index / 32] &= ~(1u << (index % 32));
+  }
+}
+
+static int get_bit(const svBitVecVal *vector, int index) {
+  return (vector[index / 32] >> (index % 32)) & 1;
+}
+
+int tb_next_write(int *gap, int *reset_clocks, svBitVecVal *soft, int *write_index,
+                  int *block_start, int *frame_start, int *erased, int *discontinuity) {
+  if (tb.block_index >= tb.blocks) return 0;
+
+  *gap = plan_gap();
+  *reset_clocks = plan_reset();
+
+  /* A reset restarts the receiver mid-block; the stream resumes at a block start */
+  if (*reset_clocks && tb.write_index != 0) {
+    tb.block_index++;
+    tb.write_index = 0;
+  }
+  if (tb.write_index == 0) {
+    tb.plan = plan_block(tb.block_index);
+    for (int i = 0; i < tb.plan.skip_before; i++) transmit_block();
+    transmit_block();
+    build_block();
+  }
+
+  int first_row = tb.write_index * tb.rows;
+  for (int i = 0; i < tb.write_bits; i++) {
+    uint8_t value = tb.soft[first_row * tb.n + i];
+    for (int b = 0; b < 3; b++) put_bits(soft, 3 * i + b, (value >> b) & 1);
+  }
+  cfec_soft_to_marks(tb.soft + first_row * tb.n, tb.write_bits, tb.rel_threshold, tb.hard,
+                     tb.reliable);
+
+  tb.write.write_index = tb.write_index;
+  tb.write.block_start = tb.write_index == 0;
+  tb.write.frame_start = tb.write_index == 0 && tb.block_index % 6 == 0;
+  tb.write.erased = tb.write_index == tb.plan.erased_write;
+  tb.write.discontinuity = tb.write_index == 0 && tb.plan.discontinuity;
+  tb.write.user = (int)(tb.transmitted - 1);
+  tb.write.hard = tb.hard;
+  tb.write.reliable = tb.reliable;
+  tb.pending = 1;
+
+  *write_index = tb.write.write_index;
+  *block_start = tb.write.block_start;
+  *frame_start = tb.write.frame_start;
+  *erased = tb.write.erased;
+  *discontinuity = tb.write.discontinuity;
+
+  if (++tb.write_index == CFEC_WRITES_PER_BLOCK) {
+    tb.write_index = 0;
+    tb.block_index++;
+  }
+  return 1;
+}
+
+/* The write is driven in this clock */
+void tb_write_applied(void) {
+  if (!tb.pending) return;
+  cfec_decoder_write(tb.model, &tb.write);
+  tb.pending = 0;
+  if (tb.write.write_index == CFEC_WRITES_PER_BLOCK - 1) tb.epoch_completed++;
+}
+
+void tb_reset(void) {
+  if (tb.block_index == 0 && tb.write_index == 0) return;
+  /* Blocks whose drain the reset cut off are lost, at most the two in flight */
+  int lost = cfec_decoder_pending(tb.model) + tb.have_expected;
+  if (lost > 2) fail("%d drained blocks of the model had not left the design at reset", lost);
+  if (tb.epoch_completed > 6) tb.drains_due += tb.epoch_completed - 6 - lost;
+  if (tb.have_expected) tb.compared_blocks--;
+  tb.epoch_completed = 0;
+  cfec_decoder_reset(tb.model);
+  tb.have_expected = 0;
+  tb.next_group = 0;
+  tb.resets++;
+}
+
+/* DPI: CHECKS */
+void tb_block(int flagged, int frame_start) {
+  if (tb.have_expected && tb.next_group != 0) {
+    fail("block %ld descriptor after %d of its row groups", tb.expected.number, tb.next_group);
+  }
+  tb.rtl_blocks++;
+  tb.rtl_flagged += flagged != 0;
+  if (!cfec_decoder_pop(tb.model, &tb.expected)) {
+    tb.have_expected = 0;
+    fail("descriptor with no block expected (flagged %d, frame start %d)", flagged,
+         frame_start);
+    return;
+  }
+  tb.have_expected = 1;
+  tb.next_group = 0;
+  tb.compared_blocks++;
+  if (flagged != tb.expected.flagged) {
+    fail("block %ld flagged %d, expected %d", tb.expected.number, flagged,
+         tb.expected.flagged);
+    printf("       flag reasons of the model: 0x%x\n", tb.expected.reasons);
+  }
+  if (frame_start != tb.expected.frame_start) {
+    fail("block %ld frame start %d, expected %d", tb.expected.number, frame_start,
+         tb.expected.frame_start);
+  }
+}
+
+void tb_drain(int row_group, const svBitVecVal *bits, const svBitVecVal *flips) {
+  int n = tb.n;
+  if (!tb.have_expected) {
+    fail("drain row group %d with no block expected", row_group);
+    return;
+  }
+  if (row_group != tb.next_group) {
+    fail("block %ld row group %d, expected %d", tb.expected.number, row_group, tb.next_group);
+  }
+
+  long bit_errors = 0;
+  long flip_errors = 0;
+  long payload_errors = 0;
+  const uint8_t *sent = sent_block(tb.expected.user);
+  for (int i = 0; i < tb.write_bits; i++) {
+    int index = row_group * tb.write_bits + i;
+    int bit = get_bit(bits, i);
+    bit_errors += bit != tb.expected.bits[index];
+    flip_errors += get_bit(flips, i) != tb.expected.flips[index];
+    if (!tb.expected.flagged && bit != sent[index]) payload_errors++;
+  }
+  if (bit_errors || flip_errors) {
+    fail("block %ld row group %d: %ld bits differ from the model", tb.expected.number,
+         row_group, bit_errors);
+    if (flip_errors) printf("       %ld flip marks differ\n", flip_errors);
+  }
+  if (payload_errors) {
+    fail("unflagged block %ld row group %d: %ld bits differ from the transmitted block",
+         tb.expected.number, row_group, payload_errors);
+  }
+
+  tb.next_group = row_group + 1;
+  if (tb.next_group == CFEC_WRITES_PER_BLOCK) {
+    if (!tb.expected.flagged) tb.unflagged_checked++;
+    tb.have_expected = 0;
+    tb.next_group = 0;
+  }
+  (void)n;
+}
+
+/* Clocks from the write that starts a block's drain interval to its last row */
+void tb_latency(int clocks) {
+  if (tb.latency < 0) {
+    tb.latency = clocks;
+    printf("drain latency %d clocks\n", clocks);
+  } else if (clocks != tb.latency) {
+    fail("drain latency %d clocks, earlier %ld", clocks, tb.latency);
+  }
+}
+
+int tb_finish(int decoded_pulses, int uncorrectable_pulses) {
+  const cfec_activity_t *activity = cfec_decoder_activity(tb.model);
+  int waiting = cfec_decoder_pending(tb.model);
+  if (waiting) fail("%d drained blocks of the model never left the design", waiting);
+  if (tb.have_expected) {
+    fail("block %ld stopped after %d row groups", tb.expected.number, tb.next_group);
+  }
+  if (tb.resets == 0 && decoded_pulses != tb.rtl_blocks) {
+    fail("%d block_decoded pulses for %ld blocks", decoded_pulses, tb.rtl_blocks);
+  }
+  if (tb.resets == 0 && uncorrectable_pulses != tb.rtl_flagged) {
+    fail("%d block_uncorrectable pulses for %ld flagged blocks", uncorrectable_pulses,
+         tb.rtl_flagged);
+  }
+  if (tb.test_case == CASE_NOISELESS && tb.rtl_flagged > 1) {
+    fail("%ld flagged blocks in a noiseless run, only block 0 may be", tb.rtl_flagged);
+  }
+  long due = tb.drains_due + (tb.epoch_completed > 6 ? tb.epoch_completed - 6 : 0);
+  if (tb.compared_blocks != due) {
+    fail("%ld blocks left the design, %ld expected", tb.compared_blocks, due);
+  }
+
+  printf("blocks compared %ld, flagged %ld, unflagged checked against the payload %ld\n",
+         tb.compared_blocks, tb.rtl_flagged, tb.unflagged_checked);
+  printf("model: nonzero decodes %ld, commits %ld, flips %ld, stale %ld, budget %ld, "
+         "same-slot %ld, retired nonzero %ld\n",
+         activity->nonzero, activity->commits, activity->flip_writes, activity->stale_drops,
+         activity->budget_drops, activity->same_slot_drops, activity->retire_nonzero);
+  printf("%s: %ld errors\n", tb.errors ? "FAIL" : "PASS", tb.errors);
+  return (int)tb.errors;
+}
