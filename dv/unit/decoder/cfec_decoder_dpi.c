@@ -82,6 +82,7 @@ typedef struct testbench {
   long errors;
   long resets;
   long latency;
+  long reason_count[6];  /* flagged blocks by model flag reason */
   long epoch_completed;  /* blocks completed since the last reset */
   long drains_due;       /* drains of earlier epochs */
 } testbench_t;
@@ -428,6 +429,7 @@ void tb_block(int flagged, int frame_start) {
   tb.have_expected = 1;
   tb.next_group = 0;
   tb.compared_blocks++;
+  for (int i = 0; i < 6; i++) tb.reason_count[i] += (tb.expected.reasons >> i) & 1;
   if (flagged != tb.expected.flagged) {
     fail("block %ld flagged %d, expected %d", tb.expected.number, flagged,
          tb.expected.flagged);
@@ -513,6 +515,10 @@ int tb_finish(int decoded_pulses, int uncorrectable_pulses) {
 
   printf("blocks compared %ld, flagged %ld, unflagged checked against the payload %ld\n",
          tb.compared_blocks, tb.rtl_flagged, tb.unflagged_checked);
+  printf("flag reasons: row pair %ld, column pair %ld, W0 flip %ld, erased %ld, start %ld, "
+         "next start %ld\n",
+         tb.reason_count[0], tb.reason_count[1], tb.reason_count[2], tb.reason_count[3],
+         tb.reason_count[4], tb.reason_count[5]);
   printf("model: nonzero decodes %ld, commits %ld, flips %ld, stale %ld, budget %ld, "
          "same-slot %ld, retired nonzero %ld\n",
          activity->nonzero, activity->commits, activity->flip_writes, activity->stale_drops,
