@@ -63,6 +63,9 @@ typedef struct testbench {
   long receiver_block;
   long receiver_tx[HISTORY];  /* transmitted number of each receiver block */
   uint8_t *soft;      /* current block soft bits, N*N */
+  uint8_t *previous_soft;
+  long w0_block;      /* block expected to leave W0 flagged by the W0 rule, or -1 */
+  int w0_seen;
   block_plan_t plan;
 
   /* Pending write, applied to the model when driven */
@@ -212,11 +215,60 @@ static void set_soft(int row, int column, int error, int reliable) {
 
 static void flip_soft(int row, int column, int reliable) { set_soft(row, column, 1, reliable); }
 
-/* Four row errors whose syndrome decodes to two column-part positions */
+/* Replay of a four-error row on the all-zero stream in a separate model, with
+   the real reliability marks of the row's block and its predecessor. True when
+   the predecessor leaves flagged only for a bank 0 flip while W0. */
+static int completes_through_w0(int row, const int *columns) {
+  int n = tb.n;
+  size_t bits = (size_t)n * n;
+  cfec_decoder_config_t config = {n, 4, tb.gate_enable};
+  cfec_decoder_model_t *replay = cfec_decoder_new(&config);
+  uint8_t *hard = calloc(bits, 1);
+  uint8_t *reliable = calloc(bits, 1);
+  uint8_t *marks = malloc(bits);
+  int reached = 0;
+
+  for (int block = 0; block < 12; block++) {
+    memset(hard, 0, bits);
+    memset(reliable, 0, bits);
+    if (block == 1 || block == 2) {
+      const uint8_t *soft = block == 1 ? tb.previous_soft : tb.soft;
+      uint8_t *unused = malloc(bits);
+      cfec_soft_to_marks(soft, (int)bits, tb.rel_threshold, unused, marks);
+      memcpy(reliable, marks, bits);
+      free(unused);
+    }
+    if (block == 2) {
+      for (int i = 0; i < 4; i++) {
+        hard[row * n + columns[i]] = 1;
+        reliable[row * n + columns[i]] = tb.rel_threshold != 0;
+      }
+    }
+    for (int w = 0; w < CFEC_WRITES_PER_BLOCK; w++) {
+      cfec_row_write_t write = {w, w == 0, 0, 0, 0, block, hard + w * tb.write_bits,
+                                reliable + w * tb.write_bits};
+      cfec_decoder_write(replay, &write);
+    }
+    cfec_drained_block_t drained;
+    while (cfec_decoder_pop(replay, &drained)) {
+      if (drained.number == 1) reached = drained.reasons == CFEC_FLAG_W0_FLIP;
+    }
+  }
+  free(hard);
+  free(reliable);
+  free(marks);
+  cfec_decoder_free(replay);
+  return reached;
+}
+
+/* Four reliable row errors whose syndrome decodes to two unreliable bits of
+   the predecessor's column, placed where the decoder completes the row
+   through W0 */
 static void four_errors_in_row(int row) {
   const cfec_code_t *code = tb.code;
   int n = tb.n;
-  for (int attempt = 0; attempt < 100000; attempt++) {
+  int fallback[4] = {-1, -1, -1, -1};
+  for (int attempt = 0; attempt < 20000; attempt++) {
     int columns[4];
     uint32_t syndrome = 0;
     int distinct = 1;
@@ -229,10 +281,18 @@ static void four_errors_in_row(int row) {
     cfec_decision_t decision = cfec_decide(code, syndrome);
     if (decision.outcome != CFEC_DECIDE_FLIP || decision.count != 2) continue;
     if (decision.position[1] >= n) continue;
+    if (fallback[0] < 0) memcpy(fallback, columns, sizeof(fallback));
+    if (!completes_through_w0(row, columns)) continue;
     for (int i = 0; i < 4; i++) flip_soft(row, columns[i], 1);
+    tb.w0_block = tb.block_index - 1;
+    printf("four-error row placed at block %ld row %d after %d attempts\n", tb.block_index,
+           row, attempt + 1);
     return;
   }
-  fail("no four-error row found at N=%d", n);
+  fail("no four-error row placement completes through W0 at N=%d", n);
+  if (fallback[0] >= 0) {
+    for (int i = 0; i < 4; i++) flip_soft(row, fallback[i], 1);
+  }
 }
 
 static void build_block(void) {
@@ -317,6 +377,8 @@ int tb_start(int n, int seed, const char *name, int *rel_threshold, int *gate_en
   tb.sent = calloc((size_t)HISTORY * n * n, 1);
   tb.payload = malloc((size_t)n * tb.code->payload_bits);
   tb.soft = malloc((size_t)n * n);
+  tb.previous_soft = calloc((size_t)n * n, 1);
+  tb.w0_block = -1;
   tb.hard = malloc((size_t)tb.write_bits);
   tb.reliable = malloc((size_t)tb.write_bits);
   tb.latency = -1;
@@ -354,6 +416,7 @@ int tb_next_write(int *gap, int *reset_clocks, svBitVecVal *soft, int *write_ind
     tb.write_index = 0;
   }
   if (tb.write_index == 0) {
+    memcpy(tb.previous_soft, tb.soft, (size_t)tb.n * tb.n);
     tb.plan = plan_block(tb.block_index);
     for (int i = 0; i < tb.plan.skip_before; i++) transmit_block();
     transmit_block();
@@ -430,6 +493,16 @@ void tb_block(int flagged, int frame_start) {
   tb.next_group = 0;
   tb.compared_blocks++;
   for (int i = 0; i < 6; i++) tb.reason_count[i] += (tb.expected.reasons >> i) & 1;
+  /* The single error and the three-error row must be corrected */
+  if (tb.test_case == CASE_REVIEW && tb.expected.flagged &&
+      ((tb.expected.number >= 9 && tb.expected.number <= 11) ||
+       (tb.expected.number >= 17 && tb.expected.number <= 19))) {
+    fail("block %ld of a correctable review pattern is flagged (reasons 0x%x)",
+         tb.expected.number, tb.expected.reasons);
+  }
+  if (tb.expected.number == tb.w0_block && tb.resets == 0) {
+    tb.w0_seen = tb.expected.reasons == CFEC_FLAG_W0_FLIP;
+  }
   if (flagged != tb.expected.flagged) {
     fail("block %ld flagged %d, expected %d", tb.expected.number, flagged,
          tb.expected.flagged);
@@ -504,6 +577,9 @@ int tb_finish(int decoded_pulses, int uncorrectable_pulses) {
   if (tb.resets == 0 && uncorrectable_pulses != tb.rtl_flagged) {
     fail("%d block_uncorrectable pulses for %ld flagged blocks", uncorrectable_pulses,
          tb.rtl_flagged);
+  }
+  if (tb.w0_block >= 0 && !tb.w0_seen) {
+    fail("block %ld did not leave W0 flagged by the W0 rule alone", tb.w0_block);
   }
   if (tb.test_case == CASE_NOISELESS && tb.rtl_flagged > 1) {
     fail("%ld flagged blocks in a noiseless run, only block 0 may be", tb.rtl_flagged);

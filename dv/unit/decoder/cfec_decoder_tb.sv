@@ -17,14 +17,14 @@ module cfec_decoder_tb;
     output int    gate_enable
   );
   import "DPI-C" function int tb_next_write(
-    output int                   gap,
-    output int                   reset_clocks,
-    output bit [SOFT_BITS-1:0]   soft_bits,
-    output int                   write_index,
-    output int                   block_start,
-    output int                   frame_start,
-    output int                   erased,
-    output int                   discontinuity
+    output int                 gap,
+    output int                 reset_clocks,
+    output bit [SOFT_BITS-1:0] soft_bits,
+    output int                 write_index,
+    output int                 block_start,
+    output int                 frame_start,
+    output int                 erased,
+    output int                 discontinuity
   );
   import "DPI-C" function void tb_write_applied();
   import "DPI-C" function void tb_reset();
