@@ -18,6 +18,10 @@ PLATFORM_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 MACRO_LIBS := $(wildcard $(PLATFORM_LIBS)/fakeram7_*.lib $(PLATFORM_LIBS)/fakeregfile_*.lib) \
 	$(PLATFORM_LIBS)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
+# Loops over the alignment offsets and the engine lanes unroll past the
+# default limit of read_slang (4,000 steps). Synthesis needs the same limit.
+SLANG_UNROLL_LIMIT := 1000000
+
 TEST_JOBS ?= 2
 TEST_TIMEOUT ?= 900
 TESTS ?=
@@ -60,7 +64,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p build/elab
 	@echo "yosys elaboration of the $* build, log build/elab/$*.log"
 	@yosys -q -l build/elab/$*.log -p "$(foreach lib,$(MACRO_LIBS),read_liberty -lib $(lib);) \
-		read_slang -D SYNTHESIS -f rtl/cfec_$*.f $(if $(TOP_$*),--top $(TOP_$*),$(NO_TOP_SLANG)); \
+		read_slang -D SYNTHESIS --unroll-limit $(SLANG_UNROLL_LIMIT) -f rtl/cfec_$*.f $(if $(TOP_$*),--top $(TOP_$*),$(NO_TOP_SLANG)); \
 		script scripts/elab.ys"
 
 # TESTS
