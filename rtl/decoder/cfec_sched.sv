@@ -1,0 +1,229 @@
+// Window scheduler: block roles, issue slots, gating, retirement and block flags.
+module cfec_sched
+  import cfec_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    cfec_fill_if.sink fill,
+    cfec_cfg_if.unit cfg,
+    cfec_issue_if.scheduler issue,
+    cfec_store_ctrl_if.scheduler store_control,
+    cfec_commit_if.scheduler commit_flags,
+    cfec_window_ctrl_if.scheduler window_control,
+    input logic drain_first_group,  // row group 0 leaves the window
+    cfec_block_if.source block,
+    cfec_status_if.decoder status,
+    output logic [BANKS-1:0] bank_clock_enable
+);
+
+  localparam int LAST_WRITE = WRITES_PER_BLOCK - 1;
+  localparam int LAST_SLOT = ISSUE_SLOTS - 1;
+  localparam int RETIRE_SLOT = DECODE_DEPTH;  // last late commit lands one clock before
+  localparam int EARLY_END_SLOT = DECODE_DEPTH;
+  localparam int LAST_FRAME_BLOCK = BLOCKS_PER_FRAME - 1;
+
+  typedef struct packed {
+    logic held;  // completely filled
+    logic start;  // first block after reset or a discontinuity
+    logic erased;
+    logic w0_flip;  // bank 0 column-part flip while in W0
+    logic row_pair_failed;  // pair with its predecessor retired nonzero
+    logic frame_start;
+    logic [2:0] frame_block;
+    logic three_core;
+  } block_state_t;
+
+  block_state_t [SLOTS-1:0] blocks;
+  slot_t fill_block;  // slot of the block being filled
+  logic issuing;
+  logic [3:0] slot_index;
+  logic [BANKS-1:0] gated;
+  logic early_end;
+  logic first_block;
+  logic [2:0] last_frame_block;
+
+  logic fill_first;
+  logic fill_last;
+
+  assign fill_first = fill.valid && fill.write_index == 4'd0;
+  assign fill_last  = fill.valid && fill.write_index == 4'(LAST_WRITE);
+
+  // ROLES
+  slot_t [BANKS-1:0] pair_store;
+  slot_t [BANKS-1:0] older_slot;
+  slot_t leaving_slot;
+  slot_t successor_slot;
+  store_t retiring_store;
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      pair_store[bank] = slot_t'(int'(fill_block) + SLOTS - BANKS + bank);
+      older_slot[bank] = slot_t'(int'(fill_block) + SLOTS - BANKS - 1 + bank);
+    end
+    leaving_slot   = slot_t'(fill_block + slot_t'(1));
+    successor_slot = slot_t'(fill_block + slot_t'(2));
+    retiring_store = store_t'(fill_block + slot_t'(2));
+  end
+
+  assign store_control.leading_store = store_t'(fill_block);
+  assign store_control.accumulator_store = store_t'(fill_block + slot_t'(1));
+
+  // ISSUE
+  logic [BANKS-1:0] pair_ready;
+  logic [BANKS-1:0] gated_now;
+  logic [BANKS-1:0] pair_zero;
+  logic iteration_start;
+  logic early_now;
+  logic reads_stopped;
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      pair_ready[bank] = blocks[older_slot[bank]].held && blocks[pair_store[bank]].held
+          && !blocks[pair_store[bank]].start;
+      pair_zero[bank] = store_control.zero[pair_store[bank]];
+    end
+    iteration_start = slot_index[2:0] == 3'd0;
+    gated_now = iteration_start ? (pair_zero & {BANKS{cfg.gate_enable}}) : gated;
+    early_now = cfg.gate_enable && slot_index >= 4'(EARLY_END_SLOT) && &pair_zero;
+    reads_stopped = early_end || early_now;
+  end
+
+  assign issue.advance = issuing;
+  assign issue.slot_index = slot_index;
+  assign issue.tile = slot_index[2:0];
+  assign issue.bank_read = {BANKS{issuing && !reads_stopped}} & pair_ready & ~gated_now;
+  assign issue.bank_store = pair_store;
+  assign issue.bank_newer = pair_store;
+  assign issue.bank_older = older_slot;
+
+  // A gated bank keeps its own clock open until its last decode has left
+  assign bank_clock_enable = issue.bank_read | {BANKS{!cfg.gate_enable}};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_block <= '0;
+      issuing <= 1'b0;
+      slot_index <= '0;
+      gated <= '0;
+      early_end <= 1'b0;
+    end else begin
+      if (fill_last) begin
+        fill_block <= fill_block + slot_t'(1);
+        issuing <= 1'b1;
+        slot_index <= '0;
+        early_end <= 1'b0;
+      end else if (issuing) begin
+        slot_index <= slot_index + 4'd1;
+        issuing <= slot_index != 4'(LAST_SLOT);
+        early_end <= reads_stopped;
+      end
+      if (issuing && iteration_start) begin
+        gated <= gated_now;
+      end
+    end
+  end
+
+  // RETIREMENT
+  // The retiring pair is checked once its last commit has landed and is then
+  // cleared, before it becomes the column accumulator at the next shift.
+  logic retire_slot;
+  logic retire_failed;
+  logic leaving_w0_flip;
+  logic leaving_flagged;
+
+  assign retire_slot = issuing && slot_index == 4'(RETIRE_SLOT);
+  assign retire_failed = blocks[leaving_slot].held && blocks[successor_slot].held
+      && !blocks[successor_slot].start && !store_control.zero[retiring_store];
+
+  assign store_control.clear = retire_slot;
+  assign store_control.clear_store = retiring_store;
+
+  assign leaving_w0_flip = blocks[leaving_slot].w0_flip
+      || (commit_flags.w0_flip && commit_flags.w0_slot == leaving_slot);
+  assign leaving_flagged = blocks[leaving_slot].erased || blocks[leaving_slot].start
+      || blocks[successor_slot].start || leaving_w0_flip || blocks[leaving_slot].row_pair_failed
+      || retire_failed;
+
+  // BLOCK STATE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blocks <= '0;
+      first_block <= 1'b1;
+      last_frame_block <= 3'(LAST_FRAME_BLOCK);
+    end else begin
+      if (fill_first) begin
+        logic [2:0] frame_block;
+        frame_block = (fill.frame_start || last_frame_block == 3'(LAST_FRAME_BLOCK))
+            ? 3'd0 : last_frame_block + 3'd1;
+        blocks[fill_block] <= '{
+            held: 1'b0,
+            start: first_block || fill.discontinuity,
+            erased: fill.erased,
+            w0_flip: 1'b0,
+            row_pair_failed: 1'b0,
+            frame_start: fill.frame_start,
+            frame_block: frame_block,
+            three_core: cfg.three_core
+        };
+        first_block <= 1'b0;
+        last_frame_block <= frame_block;
+      end else if (fill.valid) begin
+        blocks[fill_block].erased <= blocks[fill_block].erased || fill.erased;
+        blocks[fill_block].start  <= blocks[fill_block].start || fill.discontinuity;
+        if (fill_last) begin
+          blocks[fill_block].held <= 1'b1;
+        end
+      end
+
+      if (commit_flags.w0_flip) begin
+        blocks[commit_flags.w0_slot].w0_flip <= 1'b1;
+      end
+      if (retire_slot && retire_failed) begin
+        blocks[successor_slot].row_pair_failed <= 1'b1;
+      end
+    end
+  end
+
+  // DRAIN AND DESCRIPTOR
+  logic  drain_start;
+  slot_t drain_slot;
+  logic  drain_flagged;
+  logic  descriptor_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_start <= 1'b0;
+      descriptor_valid <= 1'b0;
+    end else begin
+      drain_start <= retire_slot && blocks[leaving_slot].held;
+      if (retire_slot && blocks[leaving_slot].held) begin
+        descriptor_valid <= 1'b1;
+      end else if (drain_first_group) begin
+        descriptor_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retire_slot) begin
+      drain_slot <= leaving_slot;
+      drain_flagged <= leaving_flagged;
+      block.frame_start <= blocks[leaving_slot].frame_start;
+      block.frame_block <= blocks[leaving_slot].frame_block;
+      block.three_core <= blocks[leaving_slot].three_core;
+    end
+  end
+
+  assign block.valid = descriptor_valid;
+  assign block.flagged = drain_flagged;
+
+  assign window_control.fill_slot = fill_block;
+  assign window_control.drain_start = drain_start;
+  assign window_control.drain_slot = drain_slot;
+  assign window_control.rel_threshold = cfg.rel_threshold;
+
+  assign status.block_decoded = drain_start;
+  assign status.block_uncorrectable = drain_start && drain_flagged;
+
+endmodule
