@@ -7,6 +7,7 @@ interface cfec_lane_if;
   logic erased;
   logic frame_start;  // data clock 0 of a frame
   logic [15:0] frame_count;  // valid with frame_start
+  logic count_valid;  // a right lane-marker check has been seen since lock
   logic locked;
   logic [1:0] core_id;  // accepted logical core ID
   logic core_id_valid;
@@ -14,10 +15,10 @@ interface cfec_lane_if;
 
   modport source(
       output valid, soft_bits, erased, frame_start, frame_count, locked, core_id, core_id_valid,
-      output lock_lost
+      output lock_lost, count_valid
   );
   modport sink(
       input valid, soft_bits, erased, frame_start, frame_count, locked, core_id, core_id_valid,
-      input lock_lost
+      input lock_lost, count_valid
   );
 endinterface
