@@ -295,7 +295,7 @@ module cfec_aligner
           state <= HUNT;
           lost  <= state == LOCK;
         end else begin
-          unique case (state)
+          case (state)
             HUNT: begin
               if (any_match) begin
                 frame_offset <= lowest_match;

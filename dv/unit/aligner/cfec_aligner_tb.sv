@@ -1,0 +1,337 @@
+// Framed random traffic through one aligner, checked against the word-level reference.
+module cfec_aligner_tb;
+  import cfec_pkg::*;
+  import cfec_aligner_reference_pkg::*;
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam int RUNS = 8;
+  localparam int FRAMES = N >= 128 ? 14 : 24;
+  localparam int SETTLE_CYCLES = 20;
+  localparam int WATCHDOG_CYCLES = RUNS * (FRAMES + 4) * (OH_CLOCKS + DATA_CLOCKS_3) * 2 + 2000;
+
+  logic clk;
+  logic rst_n;
+  int   cycle;
+  int   errors;
+  int   words_checked;
+  int   frames_checked;
+  int   locks_lost_seen;
+
+  cfec_cfg_if cfg ();
+  cfec_soft_if soft_word ();
+  cfec_lane_if lane ();
+
+  // DESIGN
+  cfec_aligner #(
+      .CORE(1)
+  ) u_aligner (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cfg    (cfg),
+      .soft_in(soft_word),
+      .lane   (lane)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1.25ns clk = !clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  aligner_reference reference;
+
+  function automatic void fail(string message);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, message);
+    if (errors >= 20) $fatal(1, "too many errors");
+  endfunction
+
+  // TRANSMITTED STREAM
+  // Each symbol is kept as its clock-word soft bits, sign bit first
+  typedef logic [COMPONENTS-1:0][1:0][SOFT_W-1:0] symbol_t;
+
+  symbol_t stream[$];
+
+  function automatic soft_t random_soft(bit sign);
+    return {sign, 2'($urandom_range(3))};
+  endfunction
+
+  function automatic symbol_t random_symbol();
+    symbol_t symbol;
+    for (int component = 0; component < COMPONENTS; component++) begin
+      symbol[component][0] = random_soft($urandom_range(1));
+      symbol[component][1] = random_soft($urandom_range(1));
+    end
+    return symbol;
+  endfunction
+
+  function automatic logic [63:0] make_marker(int id, bit qam, bit three_core, int count);
+    logic [63:0] marker;
+    marker = '0;
+    marker[3:0] = 4'(id);
+    marker[4] = qam;
+    marker[5] = three_core;
+    marker[23:8] = 16'(count);
+    marker[63:48] = ~(marker[15:0] ^ marker[31:16] ^ marker[47:32]);
+    return marker;
+  endfunction
+
+  function automatic void add_frame(bit qam, bit three_core, int tolerance, int id, int count);
+    logic [63:0] alignment;
+    logic [63:0] marker;
+    int bits_per_symbol;
+    int frame_symbols;
+    int overhead_symbols;
+    int errors_wanted;
+
+    bits_per_symbol = qam ? 8 : 4;
+    overhead_symbols = OH_BITS / bits_per_symbol;
+    frame_symbols = (OH_BITS + data_clocks(three_core) * CORE_BITS) / bits_per_symbol;
+
+    // Alignment word errors below, at and above the tolerance
+    alignment = ALIGNMENT_WORD;
+    case ($urandom_range(
+        19
+    ))
+      0, 1: errors_wanted = $urandom_range(tolerance);
+      2: errors_wanted = tolerance + $urandom_range(1, 6);
+      default: errors_wanted = 0;
+    endcase
+    for (int flipped = 0; flipped < errors_wanted && flipped < 64; flipped++) begin
+      int position;
+      do position = $urandom_range(63); while (alignment[position] != ALIGNMENT_WORD[position]);
+      alignment[position] = !alignment[position];
+    end
+
+    marker = make_marker(id, qam, three_core, count);
+    if ($urandom_range(9) == 0) marker[$urandom_range(63)] ^= 1'b1;
+
+    for (int symbol = 0; symbol < frame_symbols; symbol++) begin
+      symbol_t value;
+      value = random_symbol();
+      if (symbol < overhead_symbols) begin
+        for (int component = 0; component < COMPONENTS; component++) begin
+          bit sign;
+          if (symbol < WORD_SYMBOLS) sign = alignment[COMPONENTS*symbol+component];
+          else if (symbol < 2 * WORD_SYMBOLS) sign = marker[COMPONENTS*(symbol-16)+component];
+          else sign = 1'b0;
+          value[component][0] = random_soft(sign);
+          value[component][1] = random_soft(1'b0);
+        end
+      end
+      stream.push_back(value);
+    end
+  endfunction
+
+  function automatic void build_stream(bit qam, bit three_core, int tolerance);
+    int id;
+    int count;
+    int span;
+    span = symbols_per_clock(qam);
+    stream.delete();
+    repeat ($urandom_range(span * (OH_CLOCKS + DATA_CLOCKS_4))) stream.push_back(random_symbol());
+    id = $urandom_range(CORES - 1);
+    count = $urandom_range(65535);
+    for (int frame = 0; frame < FRAMES; frame++) begin
+      int frame_id;
+      frame_id = id;
+      case ($urandom_range(
+          29
+      ))
+        0: id = $urandom_range(CORES - 1);
+        1: frame_id = $urandom_range(CORES, 15);
+        2: frame_id = $urandom_range(CORES - 1);
+        default: ;
+      endcase
+      // A slip moves the frame by a few symbols
+      if ($urandom_range(24) == 0) begin
+        if ($urandom_range(1)) repeat ($urandom_range(1, span)) stream.push_back(random_symbol());
+        else repeat ($urandom_range(1, span)) void'(stream.pop_back());
+      end
+      add_frame(qam, three_core, tolerance, frame_id, count);
+      count = (count + 1) % 65536;
+    end
+    while (stream.size() % span != 0) stream.push_back(random_symbol());
+  endfunction
+
+  function automatic word_t clock_word(bit qam, int clock);
+    word_t word;
+    int span;
+    span = symbols_per_clock(qam);
+    word = '0;
+    for (int symbol = 0; symbol < span; symbol++) begin
+      for (int component = 0; component < COMPONENTS; component++) begin
+        for (int bit_index = 0; bit_index < (qam ? 2 : 1); bit_index++) begin
+          word[word_index(qam, symbol, component, bit_index)] =
+              stream[clock*span+symbol][component][bit_index];
+        end
+      end
+    end
+    return word;
+  endfunction
+
+  // CHECKS
+  task automatic check_lane();
+    if (lane.lock_lost) locks_lost_seen++;
+    if (!lane.valid) return;
+    if (!lane.locked) fail("a data clock left an unlocked lane");
+    if (reference.expected.size() == 0) begin
+      fail("a data clock that the reference does not expect");
+      return;
+    end
+    begin
+      lane_record_t record;
+      record = reference.expected.pop_front();
+      words_checked++;
+      if (lane.soft_bits != record.bits || lane.erased != record.erased) begin
+        fail($sformatf("data clock differs (erased %0b, expected %0b)", lane.erased, record.erased
+             ));
+      end
+      if (lane.frame_start != record.frame_start) begin
+        fail($sformatf("frame start %0b, expected %0b", lane.frame_start, record.frame_start));
+      end
+      if (record.frame_start) begin
+        frames_checked++;
+        if (lane.frame_count != 16'(record.frame_count)) begin
+          fail($sformatf("frame count %0d, expected %0d", lane.frame_count, record.frame_count));
+        end
+        if (lane.core_id_valid != record.core_id_valid
+            || (record.core_id_valid && lane.core_id != 2'(record.core_id))) begin
+          fail($sformatf(
+               "core ID %0d (valid %0b), expected %0d (valid %0b)",
+               lane.core_id,
+               lane.core_id_valid,
+               record.core_id,
+               record.core_id_valid
+               ));
+        end
+      end
+    end
+  endtask
+
+  task automatic run(int index);
+    bit qam;
+    bit three_core;
+    int clocks;
+    qam = $urandom_range(1);
+    three_core = $urandom_range(1);
+    reference.restart();
+    reference.qam = qam;
+    reference.three_core = three_core;
+    reference.tolerance = index == 0 ? 6 : $urandom_range(12);
+    reference.lock_count = $urandom_range(4);
+    reference.unlock_count = $urandom_range(4);
+    reference.id_persist = $urandom_range(4);
+    cfg.modulation = qam ? MOD_16QAM : MOD_QPSK;
+    cfg.three_core = three_core;
+    cfg.aw_tolerance = 6'(reference.tolerance);
+    cfg.lock_count = 4'(reference.lock_count);
+    cfg.unlock_count = 4'(reference.unlock_count);
+    cfg.id_persist = 4'(reference.id_persist);
+    build_stream(qam, three_core, reference.tolerance);
+    clocks = stream.size() / symbols_per_clock(qam);
+    locks_lost_seen = 0;
+
+    // Alternate runs restart through the datapath reset and through the core enable
+    @(negedge clk);
+    check_lane();
+    if (index % 2 == 0) rst_n = 1'b0;
+    else cfg.core_enable[1] = 1'b0;
+    soft_word.valid = 1'b0;
+    repeat (3) begin
+      @(negedge clk);
+      check_lane();
+    end
+    if (reference.expected.size() != 0) fail("the reset cut a frame short in the reference");
+    reference.expected.delete();
+    rst_n = 1'b1;
+    cfg.core_enable[1] = 1'b1;
+
+    for (int clock = 0; clock < clocks;) begin
+      @(negedge clk);
+      check_lane();
+      soft_word.valid = $urandom_range(99) < 80;
+      if (soft_word.valid) begin
+        word_t word;
+        bit erased;
+        word = clock_word(qam, clock);
+        erased = $urandom_range(29) == 0;
+        soft_word.soft_bits = word;
+        soft_word.erased = erased;
+        reference.add_word(word, erased);
+        clock++;
+      end else begin
+        soft_word.soft_bits = {CORE_BITS{SOFT_W'($urandom)}};
+        soft_word.erased = $urandom_range(1);
+      end
+    end
+    @(negedge clk);
+    check_lane();
+    soft_word.valid = 1'b0;
+    repeat (SETTLE_CYCLES) begin
+      @(negedge clk);
+      check_lane();
+    end
+    if (reference.expected.size() != 0) begin
+      fail($sformatf("run %0d: %0d data clocks never came", index, reference.expected.size()));
+    end
+    if (locks_lost_seen != reference.locks_lost) begin
+      fail(
+          $sformatf(
+          "run %0d: lock lost %0d times, expected %0d", index, locks_lost_seen, reference.locks_lost
+          ));
+    end
+    $display(
+        "run %0d: %s, %0d cores, tolerance %0d, lock %0d, unlock %0d, persist %0d, %0d frames, %0d locks lost",
+        index, qam ? "16QAM" : "QPSK", three_core ? 3 : 4, reference.tolerance,
+        reference.lock_count, reference.unlock_count, reference.id_persist,
+        reference.frames_emitted, reference.locks_lost);
+  endtask
+
+  initial begin
+    errors = 0;
+    words_checked = 0;
+    frames_checked = 0;
+    cycle = 0;
+    reference = new();
+    rst_n = 1'b0;
+    soft_word.valid = 1'b0;
+    soft_word.soft_bits = '0;
+    soft_word.erased = 1'b0;
+    cfg.modulation = MOD_QPSK;
+    cfg.core_enable = '1;
+    cfg.gate_enable = 1'b1;
+    cfg.aw_tolerance = 6'd6;
+    cfg.lock_count = 4'd3;
+    cfg.unlock_count = 4'd4;
+    cfg.id_persist = 4'd3;
+    cfg.read_margin = 8'd4;
+    cfg.lost_frames = 8'd4;
+    cfg.rel_threshold = 2'd3;
+    cfg.ewma_shift = 3'd3;
+    cfg.ber_edge = 8'd8;
+    cfg.fault_level = 16'd2048;
+    cfg.fault_enter = 8'd4;
+    cfg.fault_exit = 8'd8;
+    cfg.three_core = 1'b0;
+    cfg.resync_request = 1'b0;
+    cfg.apply_pending = 1'b0;
+    cfg.apply_load = 1'b0;
+
+    for (int index = 0; index < RUNS; index++) run(index);
+
+    $display("aligner test: %0d data clocks and %0d frames checked, %0d errors", words_checked,
+             frames_checked, errors);
+    if (errors != 0 || frames_checked == 0) $fatal(1, "aligner test failed");
+    $display("PASS");
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: the test did not finish in %0d cycles", WATCHDOG_CYCLES);
+  end
+
+endmodule
