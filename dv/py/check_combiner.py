@@ -5,7 +5,7 @@ import tempfile
 
 import numpy as np
 
-LLR_THRESHOLDS = np.array([2.0, 4.0, 6.0])
+LLR_THRESHOLDS = np.array([4.0, 8.0, 16.0])
 QPSK_LEVELS = np.array([64.0, -64.0])           # bit 0, bit 1
 QAM_LEVELS = np.array([32.0, 96.0, -32.0, -96.0])  # b0 b1 = 00, 01, 10, 11
 # Hard decisions must agree except where the LLR is exactly zero. A magnitude
