@@ -25,3 +25,6 @@ rtl/decoder/cfec_engine_bank.sv
 rtl/front/cfec_tracker.sv
 rtl/front/cfec_combiner.sv
 rtl/front/cfec_aligner.sv
+rtl/decoder/cfec_window_slot.sv
+rtl/decoder/cfec_window_xbar.sv
+rtl/decoder/cfec_window.sv

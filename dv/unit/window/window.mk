@@ -1,0 +1,24 @@
+TEST_TOP := cfec_window_tb
+TEST_SV := rtl/cfec_pkg.sv \
+	rtl/if/cfec_fill_if.sv \
+	rtl/if/cfec_window_ctrl_if.sv \
+	rtl/if/cfec_issue_if.sv \
+	rtl/if/cfec_rel_if.sv \
+	rtl/if/cfec_flip_if.sv \
+	rtl/if/cfec_drain_if.sv \
+	rtl/common/cfec_ram_1p.sv \
+	rtl/common/cfec_ram_1r1w.sv \
+	rtl/decoder/cfec_window_slot.sv \
+	rtl/decoder/cfec_window_xbar.sv \
+	rtl/decoder/cfec_window.sv \
+	-f rtl/cfec_checkers.f \
+	rtl/checkers/cfec_window_checker.sv \
+	dv/unit/window/window.vlt \
+	dv/unit/window/cfec_window_tb.sv
+
+# N picks the build size, 32 or 128
+N ?= 32
+TEST_NAME := window_n$(N)
+TEST_DEFINES := CFEC_N=$(N)
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../../verilator.mk
