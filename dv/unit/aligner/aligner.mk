@@ -11,6 +11,7 @@ TEST_SV := rtl/cfec_pkg.sv \
 	rtl/common/cfec_clock_gate.sv \
 	rtl/front/cfec_aligner.sv \
 	rtl/checkers/cfec_clock_gate_checker.sv \
+	rtl/checkers/cfec_aligner_checker.sv \
 	dv/unit/aligner/aligner.vlt \
 	dv/unit/aligner/cfec_aligner_reference.sv \
 	dv/unit/aligner/cfec_aligner_tb.sv

@@ -12,6 +12,8 @@ TEST_SV := rtl/cfec_pkg.sv \
 	rtl/front/cfec_tracker.sv \
 	rtl/front/cfec_combiner.sv \
 	rtl/checkers/cfec_clock_gate_checker.sv \
+	rtl/checkers/cfec_combiner_checker.sv \
+	rtl/checkers/cfec_tracker_checker.sv \
 	dv/unit/combiner/combiner.vlt \
 	dv/unit/combiner/cfec_front_reference.sv \
 	dv/unit/combiner/cfec_combiner_tb.sv

@@ -1,0 +1,105 @@
+// Assertions bound into every frame aligner.
+module cfec_aligner_checker
+  import cfec_pkg::*;
+(
+    input logic        clk,
+    input logic        local_reset,
+    input logic        three_core,
+    input logic        lane_valid,
+    input logic        lane_frame_start,
+    input logic        lane_locked,
+    input logic        lane_lock_lost,
+    input logic        lane_core_id_valid,
+    input logic [ 1:0] state,
+    input logic        qam_3,
+    input logic [15:0] frame_offset
+);
+
+  localparam int QAM_SYMBOLS = LANES_PER_POL / 2;
+  localparam logic [1:0] HUNT = 2'd0;
+  localparam logic [1:0] LOCK = 2'd2;
+
+  // Values sampled at the first edge predate any reset, so checks start one
+  // clock later.
+  logic started = 1'b0;
+  logic frame_open = 1'b0;
+  int   data_clocks = 0;
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+    if (local_reset || lane_lock_lost) begin
+      frame_open  <= 1'b0;
+      data_clocks <= 0;
+    end else if (lane_valid) begin
+      frame_open  <= 1'b1;
+      data_clocks <= lane_frame_start ? 1 : data_clocks + 1;
+    end
+  end
+
+  // LANE OUTPUT
+  a_valid_known :
+  assert property (@(posedge clk) started && !local_reset |-> !$isunknown(
+      {lane_valid, lane_locked, lane_lock_lost, lane_core_id_valid}
+  ))
+  else $error("aligner lane controls are unknown");
+
+  a_data_when_locked :
+  assert property (@(posedge clk) started && lane_valid |-> lane_locked)
+  else $error("a data clock left an unlocked lane");
+
+  a_first_clock_starts :
+  assert property (@(posedge clk) disable iff (local_reset)
+      started && lane_valid && !frame_open |-> lane_frame_start)
+  else $error("data left the aligner before the start of a frame");
+
+  a_whole_frames :
+  assert property (@(posedge clk) disable iff (local_reset)
+      started && lane_valid && lane_frame_start && frame_open |->
+      data_clocks == (three_core ? DATA_CLOCKS_3 : DATA_CLOCKS_4))
+  else $error("a frame ended after %0d data clocks", data_clocks);
+
+  a_frame_length :
+  assert property (@(posedge clk) disable iff (local_reset)
+      started && lane_valid && !lane_frame_start |->
+      data_clocks < (three_core ? DATA_CLOCKS_3 : DATA_CLOCKS_4))
+  else $error("a frame ran past its data clocks");
+
+  a_lock_lost_edge :
+  assert property (@(posedge clk) disable iff (local_reset)
+      started && lane_lock_lost |-> !lane_locked && $past(
+      lane_locked
+  ))
+  else $error("lock lost pulse without a falling lock");
+
+  a_id_needs_lock :
+  assert property (@(posedge clk) disable iff (local_reset)
+      started && lane_core_id_valid |-> lane_locked || lane_lock_lost || $past(
+      lane_locked
+  ))
+  else $error("a core ID is held by a lane that is not locked");
+
+  // FRAME STATE
+  a_state_legal :
+  assert property (@(posedge clk) started && !local_reset |-> state <= LOCK)
+  else $error("aligner state %0d is not legal", state);
+
+  a_qam_offset :
+  assert property (@(posedge clk) started && !local_reset && state != HUNT && qam_3 |->
+      int'(frame_offset) < QAM_SYMBOLS)
+  else $error("16QAM frame offset %0d beyond the clock", frame_offset);
+
+endmodule
+
+bind cfec_aligner cfec_aligner_checker u_checker (
+    .clk               (clk),
+    .local_reset       (local_reset),
+    .three_core        (three_before),
+    .lane_valid        (lane.valid),
+    .lane_frame_start  (lane.frame_start),
+    .lane_locked       (lane.locked),
+    .lane_lock_lost    (lane.lock_lost),
+    .lane_core_id_valid(lane.core_id_valid),
+    .state             (state),
+    .qam_3             (qam_before),
+    .frame_offset      (16'(frame_offset))
+);

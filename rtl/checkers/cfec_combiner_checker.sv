@@ -1,0 +1,68 @@
+// Assertions bound into every combiner.
+module cfec_combiner_checker
+  import cfec_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  in_valid,
+    input logic                  core_enabled,
+    input logic                  clock_enable,
+    input logic                  soft_valid,
+    input logic                  soft_erased,
+    input soft_t [CORE_BITS-1:0] soft_bits
+);
+
+  localparam int LATENCY = QUANT_DELAY + 1;
+
+  // Values sampled at the first edge predate any reset, so checks start one
+  // clock later.
+  logic started = 1'b0;
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  // FIXED LATENCY
+  // Every sample taken leaves exactly LATENCY clocks later, unless a reset
+  // comes first
+  logic [LATENCY-1:0] taken = '0;
+
+  always @(posedge clk) begin
+    taken <= rst_n ? {taken[LATENCY-2:0], in_valid && core_enabled} : '0;
+  end
+
+  a_fixed_latency :
+  assert property (@(posedge clk) started |-> soft_valid == taken[LATENCY-1])
+  else
+    $error(
+        "combiner output valid %0b, but a sample %0s taken %0d clocks earlier",
+        soft_valid,
+        taken[LATENCY-1] ? "was" : "was not",
+        LATENCY
+    );
+
+  // OUTPUT
+  a_valid_known :
+  assert property (@(posedge clk) started && rst_n |-> !$isunknown(soft_valid))
+  else $error("combiner output valid is unknown");
+
+  a_erased_word_zero :
+  assert property (@(posedge clk) started && soft_valid && soft_erased |-> soft_bits == '0)
+  else $error("an erased word carries soft bits");
+
+  a_stopped_quiet :
+  assert property (@(posedge clk) started && rst_n && !clock_enable |-> !soft_valid)
+  else $error("a stopped combiner holds a valid word");
+
+endmodule
+
+bind cfec_combiner cfec_combiner_checker u_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_valid    (in_valid),
+    .core_enabled(core_enabled),
+    .clock_enable(clock_enable),
+    .soft_valid  (soft_out.valid),
+    .soft_erased (soft_out.erased),
+    .soft_bits   (soft_out.soft_bits)
+);
