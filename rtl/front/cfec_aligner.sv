@@ -448,6 +448,7 @@ module cfec_aligner
       lane.core_id       <= '0;
       lane.core_id_valid <= 1'b0;
       lane.frame_count   <= '0;
+      lane.count_valid   <= 1'b0;
       candidate_id       <= '0;
       id_run             <= '0;
     end else begin
@@ -457,9 +458,11 @@ module cfec_aligner
       lane.lock_lost   <= lost_b;
       if (lost_b) begin
         lane.core_id_valid <= 1'b0;
+        lane.count_valid   <= 1'b0;
         id_run             <= '0;
       end else if (frame_start_b) begin
         lane.frame_count <= marker_right ? marker_count : lane.frame_count + 1'b1;
+        lane.count_valid <= lane.count_valid || marker_right;
         if (id_usable) begin
           candidate_id <= marker_id;
           id_run       <= id_run_next;

@@ -13,6 +13,7 @@ package cfec_aligner_reference_pkg;
     bit erased;
     bit frame_start;
     int frame_count;
+    bit count_valid;
     int core_id;
     bit core_id_valid;
   } lane_record_t;
@@ -63,6 +64,7 @@ package cfec_aligner_reference_pkg;
     int miss_run;
     int frame_clock;
     int frame_count;
+    bit count_valid;
     int candidate_id;
     int id_run;
     int accepted_id;
@@ -84,6 +86,7 @@ package cfec_aligner_reference_pkg;
       match_run = 0;
       miss_run = 0;
       frame_count = 0;
+      count_valid = 0;
       candidate_id = 0;
       id_run = 0;
       accepted_id = 0;
@@ -143,6 +146,7 @@ package cfec_aligner_reference_pkg;
         right = marker[63:48] == ~(marker[15:0] ^ marker[31:16] ^ marker[47:32]);
         id = marker[3:0];
         frame_count = right ? marker[23:8] : (frame_count + 1) % 65536;
+        count_valid = count_valid || right;
         if (right && id < CORES) begin
           id_run = id_run != 0 && id == candidate_id ? (id_run < 15 ? id_run + 1 : 15) : 1;
           candidate_id = id;
@@ -156,6 +160,7 @@ package cfec_aligner_reference_pkg;
         frames_emitted++;
       end
       record.frame_count = frame_count;
+      record.count_valid = count_valid;
       record.core_id = accepted_id;
       record.core_id_valid = accepted_valid;
       expected.push_back(record);
@@ -165,6 +170,7 @@ package cfec_aligner_reference_pkg;
       state = HUNT;
       locks_lost++;
       accepted_valid = 0;
+      count_valid = 0;
       id_run = 0;
     endfunction
 

@@ -193,8 +193,15 @@ module cfec_aligner_tb;
       end
       if (record.frame_start) begin
         frames_checked++;
-        if (lane.frame_count != 16'(record.frame_count)) begin
-          fail($sformatf("frame count %0d, expected %0d", lane.frame_count, record.frame_count));
+        if (lane.frame_count != 16'(record.frame_count) || lane.count_valid != record.count_valid)
+        begin
+          fail($sformatf(
+               "frame count %0d (valid %0b), expected %0d (valid %0b)",
+               lane.frame_count,
+               lane.count_valid,
+               record.frame_count,
+               record.count_valid
+               ));
         end
         if (lane.core_id_valid != record.core_id_valid
             || (record.core_id_valid && lane.core_id != 2'(record.core_id))) begin
