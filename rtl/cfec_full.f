@@ -28,3 +28,11 @@ rtl/front/cfec_aligner.sv
 rtl/decoder/cfec_window_slot.sv
 rtl/decoder/cfec_window_xbar.sv
 rtl/decoder/cfec_window.sv
+rtl/decoder/cfec_synd_store.sv
+rtl/decoder/cfec_sched.sv
+rtl/decoder/cfec_commit_arbiter.sv
+rtl/decoder/cfec_decoder.sv
+rtl/output/cfec_deframer.sv
+rtl/output/cfec_output_stage.sv
+rtl/control/cfec_regs_counter.sv
+rtl/control/cfec_regs.sv

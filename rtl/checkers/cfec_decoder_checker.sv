@@ -29,6 +29,9 @@ module cfec_decoder_checker
 
   logic started = 1'b0;
 
+  // The model below is updated in place, port by port, within one clock
+  /* verilator lint_off BLKSEQ */
+
   // MODEL OF THE WINDOW AS THE STORE SEES IT
   // Coverage follows the rows filled since each store was last cleared.
   logic [SLOTS-1:0][N-1:0][N-1:0] window_bits;
@@ -165,6 +168,8 @@ module cfec_decoder_checker
       end
     end
   end
+
+  /* verilator lint_on BLKSEQ */
 
 endmodule
 

@@ -48,8 +48,8 @@ module cfec_commit_arbiter
   typedef logic [BANKS-1:0][ENGINE_LANES-1:0] lane_mask_t;
   typedef logic [BANKS-1:0][ENGINE_LANES-1:0][ENGINE_LANES-1:0] lane_matrix_t;
 
-  function automatic int entry_of(input logic [2:0] tile, input int lane);
-    return int'(tile) * ENGINE_LANES + lane;
+  function automatic int entry_of(input logic [2:0] tile, input int lane_index);
+    return int'(tile) * ENGINE_LANES + lane_index;
   endfunction
 
   function automatic count_t part_need(input flip_t [1:0] flip, input logic row_part);
@@ -126,7 +126,7 @@ module cfec_commit_arbiter
     if (!rst_n) begin
       engine_decodes <= '0;
     end else begin
-      engine_decodes <= issue.advance ? $countones(arriving_decoded) : '0;
+      engine_decodes <= issue.advance ? $bits(engine_decodes)'($countones(arriving_decoded)) : '0;
     end
   end
 
@@ -252,6 +252,8 @@ module cfec_commit_arbiter
   end
 
   // SELECT STAGE
+  count_t [BANKS-1:0][ENGINE_LANES-1:0] row_needs;
+  count_t [BANKS-1:0][ENGINE_LANES-1:0] column_needs;
   lane_mask_t committed;  // decodes of the commit register, read one slot earlier
   lane_mask_t late_stale;
   lane_mask_t eligible;
@@ -280,6 +282,8 @@ module cfec_commit_arbiter
             late_stale[bank][lane] = 1'b1;
           end
         end
+        row_needs[bank][lane] = part_need(selecting[bank][lane].flip, 1'b1);
+        column_needs[bank][lane] = part_need(selecting[bank][lane].flip, 1'b0);
         eligible[bank][lane] = selecting[bank][lane].valid && !select_early_stale[bank][lane]
             && !late_stale[bank][lane];
       end
@@ -311,8 +315,8 @@ module cfec_commit_arbiter
               int   column_total;
               logic fits;
               lane = group * GROUP_LANES + member;
-              row_total = int'(state.row) + int'(part_need(selecting[bank][lane].flip, 1'b1));
-              column_total = int'(state.column) + int'(part_need(selecting[bank][lane].flip, 1'b0));
+              row_total = int'(state.row) + int'(row_needs[bank][lane]);
+              column_total = int'(state.column) + int'(column_needs[bank][lane]);
               fits = eligible[bank][lane] && row_total <= COMMIT_BUDGET
                   && column_total <= COMMIT_BUDGET;
               budget_before[bank][lane] |= pick ? state : '0;
@@ -456,7 +460,7 @@ module cfec_commit_arbiter
     if (!rst_n) begin
       flip_writes <= '0;
     end else begin
-      flip_writes <= $countones(flips.valid);
+      flip_writes <= $bits(flip_writes)'($countones(flips.valid));
     end
   end
 

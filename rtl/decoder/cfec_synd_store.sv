@@ -157,33 +157,31 @@ module cfec_synd_store
   // same edge does not count for that read, since the read already saw it.
   // Updates set both parities, because two reads of an entry can be in flight.
   logic [STORES-1:0] store_read;
-  logic [2:0] read_tile;
+  logic [N-1:0] tile_entries;
+  logic [1:0][STORES-1:0][N-1:0] touched_clear;
 
   always_comb begin
-    read_tile  = issue.tile;
     store_read = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
       if (issue.advance && issue.bank_read[bank]) begin
         store_read[issue.bank_store[bank]] = 1'b1;
       end
     end
+    for (int entry = 0; entry < N; entry++) begin
+      tile_entries[entry] = entry / ENGINE_LANES == int'(issue.tile);
+    end
+    for (int store = 0; store < STORES; store++) begin
+      touched_clear[0][store] = (store_read[store] && !issue.slot_index[3]) ? tile_entries : '0;
+      touched_clear[1][store] = (store_read[store] && issue.slot_index[3]) ? tile_entries : '0;
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      touched <= '0;
-    end else begin
-      for (int parity = 0; parity < 2; parity++) begin
-        for (int store = 0; store < STORES; store++) begin
-          for (int entry = 0; entry < N; entry++) begin
-            if (store_read[store] && issue.slot_index[3] == parity[0]
-                && entry / ENGINE_LANES == int'(read_tile)) begin
-              touched[parity][store][entry] <= 1'b0;
-            end else if (commit_hit[store][entry]) begin
-              touched[parity][store][entry] <= 1'b1;
-            end
-          end
-        end
+    for (int parity = 0; parity < 2; parity++) begin
+      if (!rst_n) begin
+        touched[parity] <= '0;
+      end else begin
+        touched[parity] <= (touched[parity] | commit_hit) & ~touched_clear[parity];
       end
     end
   end

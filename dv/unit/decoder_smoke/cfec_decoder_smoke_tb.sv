@@ -20,10 +20,13 @@ module cfec_decoder_smoke_tb;
   localparam logic [MAG_W-1:0] STRONG = 2'd3;
   localparam logic [MAG_W-1:0] WEAK = 2'd1;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n;
 
-  always #1 clk = ~clk;
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
 
   cfec_fill_if fill ();
   cfec_cfg_if cfg ();
@@ -124,54 +127,56 @@ module cfec_decoder_smoke_tb;
   longint decode_total;
   longint flip_total;
 
-  always @(posedge clk) begin
-    if (rst_n) begin
-      decode_total += longint'(engine_decodes);
-      flip_total += longint'(flip_writes);
+  initial
+    forever begin
+      @(posedge clk);
+      if (rst_n) begin
+        decode_total += longint'(engine_decodes);
+        flip_total += longint'(flip_writes);
 
-      if (drain.valid) begin
-        logic flagged;
-        flagged = current_flagged;
-        if (drain.row_group == '0) begin
-          if (!block.valid) begin
-            $error("no block descriptor with the first row group of block %0d", drained);
-            failures++;
-          end
-          flagged = block.flagged;
-          current_flagged <= block.flagged;
-          if (block.flagged) flagged_blocks++;
-          if (block.flagged && drained != 0) begin
-            $display("block %0d drained flagged", drained);
-          end
-          if (!block.flagged && drained == 0) begin
-            $error("block 0 carries the start mark but is not flagged");
-            failures++;
-          end
-        end
-
-        for (int offset = 0; offset < ROWS_PER_WRITE; offset++) begin
-          int row;
-          row = int'(drain.row_group) * ROWS_PER_WRITE + offset;
-          for (int column = 0; column < N; column++) begin
-            logic expected;
-            expected = cfec_smoke_bit(drained, row, column) != 0;
-            if (error_mask[drained][row][column] && drain.flips[offset][column]) begin
-              corrected_bits++;
+        if (drain.valid) begin
+          logic flagged;
+          flagged = current_flagged;
+          if (drain.row_group == '0) begin
+            if (!block.valid) begin
+              $error("no block descriptor with the first row group of block %0d", drained);
+              failures++;
             end
-            if (!flagged && drain.bits[offset][column] != expected) begin
-              $error("block %0d row %0d column %0d: got %0b, sent %0b", drained, row, column,
-                     drain.bits[offset][column], expected);
+            flagged = block.flagged;
+            current_flagged <= block.flagged;
+            if (block.flagged) flagged_blocks++;
+            if (block.flagged && drained != 0) begin
+              $display("block %0d drained flagged", drained);
+            end
+            if (!block.flagged && drained == 0) begin
+              $error("block 0 carries the start mark but is not flagged");
               failures++;
             end
           end
-        end
 
-        if (drain.row_group == 4'(WRITES_PER_BLOCK - 1)) begin
-          drained++;
+          for (int offset = 0; offset < ROWS_PER_WRITE; offset++) begin
+            int row;
+            row = int'(drain.row_group) * ROWS_PER_WRITE + offset;
+            for (int column = 0; column < N; column++) begin
+              logic expected;
+              expected = cfec_smoke_bit(drained, row, column) != 0;
+              if (error_mask[drained][row][column] && drain.flips[offset][column]) begin
+                corrected_bits++;
+              end
+              if (!flagged && drain.bits[offset][column] != expected) begin
+                $error("block %0d row %0d column %0d: got %0b, sent %0b", drained, row, column,
+                       drain.bits[offset][column], expected);
+                failures++;
+              end
+            end
+          end
+
+          if (drain.row_group == 4'(WRITES_PER_BLOCK - 1)) begin
+            drained++;
+          end
         end
       end
     end
-  end
 
   // SEQUENCE
   initial begin

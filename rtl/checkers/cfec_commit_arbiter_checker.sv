@@ -1,0 +1,121 @@
+// Assertions bound into the commit arbiter: budget order, limits and port use.
+module cfec_commit_arbiter_checker
+  import cfec_pkg::*;
+#(
+    parameter int COUNT_W = 3
+) (
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic                                                 advance,
+    input logic [     BANKS-1:0][ENGINE_LANES-1:0]              eligible,
+    input logic [     BANKS-1:0][ENGINE_LANES-1:0]              admitted,
+    input logic [     BANKS-1:0][ENGINE_LANES-1:0]              granted,
+    input logic [     BANKS-1:0][ENGINE_LANES-1:0][COUNT_W-1:0] row_needs,
+    input logic [     BANKS-1:0][ENGINE_LANES-1:0][COUNT_W-1:0] column_needs,
+    input logic                                                 pending,
+    input logic [FLIP_PORTS-1:0]                                flip_valid
+);
+
+  logic started = 1'b0;
+  logic [BANKS-1:0][ENGINE_LANES-1:0] reference;
+  int granted_flips[BANKS][2];  // flips of the last granted decodes per bank and part
+  int port_flips[BANKS][2];
+
+  always @(posedge clk) started <= 1'b1;
+
+  // Lane-order budget, one lane after the other
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      int row_used;
+      int column_used;
+      row_used = 0;
+      column_used = 0;
+      for (int lane = 0; lane < ENGINE_LANES; lane++) begin
+        reference[bank][lane] = eligible[bank][lane]
+            && row_used + int'(row_needs[bank][lane]) <= COMMIT_BUDGET
+            && column_used + int'(column_needs[bank][lane]) <= COMMIT_BUDGET;
+        if (reference[bank][lane]) begin
+          row_used += int'(row_needs[bank][lane]);
+          column_used += int'(column_needs[bank][lane]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int part = 0; part < 2; part++) begin
+        port_flips[bank][part] = 0;
+        for (int index = 0; index < COMMIT_BUDGET; index++) begin
+          port_flips[bank][part] += int'(flip_valid[flip_port(bank, part, index)]);
+        end
+      end
+    end
+  end
+
+  // Flips of the granted decodes, to meet their ports one clock later
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        int row_flips;
+        int column_flips;
+        row_flips = 0;
+        column_flips = 0;
+        for (int lane = 0; lane < ENGINE_LANES; lane++) begin
+          if (granted[bank][lane]) begin
+            row_flips += int'(row_needs[bank][lane]);
+            column_flips += int'(column_needs[bank][lane]);
+          end
+        end
+        granted_flips[bank][FLIP_ROW_PART] <= row_flips;
+        granted_flips[bank][FLIP_COLUMN_PART] <= column_flips;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && started && pending) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        for (int part = 0; part < 2; part++) begin
+          a_every_flip_on_a_port :
+          assert (port_flips[bank][part] == granted_flips[bank][part])
+          else
+            $error(
+                "bank %0d part %0d granted %0d flips and drove %0d ports",
+                bank,
+                part,
+                granted_flips[bank][part],
+                port_flips[bank][part]
+            );
+          a_budget_kept :
+          assert (granted_flips[bank][part] <= COMMIT_BUDGET)
+          else $error("bank %0d part %0d took %0d flips", bank, part, granted_flips[bank][part]);
+        end
+      end
+    end
+  end
+
+  a_budget_in_lane_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !started) admitted == reference)
+  else $error("budget admitted %h, lane order gives %h", admitted, reference);
+
+  a_granted_were_admitted :
+  assert property (@(posedge clk) disable iff (!rst_n || !started) (granted & ~admitted) == '0)
+  else $error("a decode was granted without passing the budget");
+
+endmodule
+
+bind cfec_commit_arbiter cfec_commit_arbiter_checker #(
+    .COUNT_W(COUNT_W)
+) u_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .advance     (issue.advance),
+    .eligible    (eligible),
+    .admitted    (admitted),
+    .granted     (granted),
+    .row_needs   (row_needs),
+    .column_needs(column_needs),
+    .pending     (pending),
+    .flip_valid  (flips.valid)
+);
