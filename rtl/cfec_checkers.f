@@ -6,3 +6,6 @@ rtl/checkers/cfec_tracker_checker.sv
 rtl/checkers/cfec_aligner_checker.sv
 rtl/checkers/cfec_decoder_checker.sv
 rtl/checkers/cfec_commit_arbiter_checker.sv
+rtl/checkers/cfec_deframer_checker.sv
+rtl/checkers/cfec_output_stage_checker.sv
+rtl/checkers/cfec_regs_checker.sv

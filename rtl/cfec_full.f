@@ -32,3 +32,7 @@ rtl/decoder/cfec_synd_store.sv
 rtl/decoder/cfec_sched.sv
 rtl/decoder/cfec_commit_arbiter.sv
 rtl/decoder/cfec_decoder.sv
+rtl/output/cfec_deframer.sv
+rtl/output/cfec_output_stage.sv
+rtl/control/cfec_regs_counter.sv
+rtl/control/cfec_regs.sv
