@@ -521,11 +521,13 @@ module cfec_tracker
   end
 
   // THRESHOLDS
+  // Thresholds saturate at 255, above every amplitude, so each compare in the
+  // combiner keeps the outcome of the full 16-bit value.
   function automatic logic [THRESHOLD_W-1:0] saturate(input logic [VAR_W+1:0] value);
     return value > (VAR_W + 2)'({THRESHOLD_W{1'b1}}) ? '1 : THRESHOLD_W'(value);
   endfunction
 
-  // LLR thresholds 2, 4 and 6 as amplitudes: u = k * sigma >> (7 - log2 k) in QPSK
+  // Reference thresholds u1 to u3
   function automatic threshold_set_t reference_thresholds(
       input logic [VAR_W-1:0] sigma, input logic [VAR_W+1:0] triple, input int shift);
     threshold_set_t set;
