@@ -1,4 +1,4 @@
-// Window memory of the decoder: eight block slots with fill, lookup, flip and drain.
+// Window memory of the decoder, eight block slots in rotation.
 module cfec_window
   import cfec_pkg::*;
 (
@@ -22,9 +22,9 @@ module cfec_window
   localparam int HOLD_DEPTH = 2 * WRITES_PER_BLOCK;
   localparam int HOLD_ADDRESS_W = $clog2(HOLD_DEPTH);
 
-  // Marks of a read at slot t reach the banks during slot t+7: the request
-  // waits REQUEST_STAGES advances, then one advance for the selects and one for
-  // the output registers.
+  // Marks of a read at slot t reach the banks during slot t+7. The request
+  // waits REQUEST_STAGES advances, and the selects and the output registers
+  // take one advance each.
   localparam int LOOKUP_DELAY = 7;
   localparam int REQUEST_STAGES = LOOKUP_DELAY - 2;
 
