@@ -479,7 +479,6 @@ module cfec_tracker
   logic [TRIBS-1:0][EWMA_W+FACTOR_W-FACTOR_SPLIT-1:0] effective_high_7;
   logic [TRIBS-1:0][                       VAR_W-1:0] sigma_8;
   logic [TRIBS-1:0][                       VAR_W-1:0] sigma_9;
-  logic [TRIBS-1:0][                       VAR_W+1:0] triple_9;
   logic                                               use_previous;
 
   assign use_previous = latest_tag == tag_pipe[FACTOR_STAGES-1] - 1'b1;
@@ -516,7 +515,6 @@ module cfec_tracker
       shifted = (EFFECTIVE_W - 14)'(effective >> 14);
       sigma_8[trib]  <= shifted > (EFFECTIVE_W - 14)'({VAR_W{1'b1}}) ? '1 : VAR_W'(shifted);
       sigma_9[trib]  <= sigma_8[trib];
-      triple_9[trib] <= (VAR_W + 2)'(sigma_8[trib]) + ((VAR_W + 2)'(sigma_8[trib]) << 1);
     end
   end
 
@@ -529,22 +527,21 @@ module cfec_tracker
 
   // Reference thresholds u1 to u3
   function automatic threshold_set_t reference_thresholds(
-      input logic [VAR_W-1:0] sigma, input logic [VAR_W+1:0] triple, input int shift);
+      input logic [VAR_W-1:0] sigma, input int shift);
     threshold_set_t set;
     set[0] = saturate((VAR_W + 2)'(sigma >> shift));
     set[1] = saturate((VAR_W + 2)'(sigma >> (shift - 1)));
-    set[2] = saturate(triple >> shift);
+    set[2] = saturate((VAR_W + 2)'(sigma >> (shift - 2)));
     return set;
   endfunction
 
   // The sign bit of 16QAM has half the slope beyond the inner level
-  function automatic threshold_set_t sign_thresholds(input logic [VAR_W-1:0] sigma,
-                                                     input logic [VAR_W+1:0] triple);
+  function automatic threshold_set_t sign_thresholds(input logic [VAR_W-1:0] sigma);
     threshold_set_t set;
     logic [VAR_W+1:0] reference[THRESHOLDS];
-    reference[0] = (VAR_W + 2)'(sigma >> 5);
-    reference[1] = (VAR_W + 2)'(sigma >> 4);
-    reference[2] = triple >> 5;
+    reference[0] = (VAR_W + 2)'(sigma >> 4);
+    reference[1] = (VAR_W + 2)'(sigma >> 3);
+    reference[2] = (VAR_W + 2)'(sigma >> 2);
     for (int level = 0; level < THRESHOLDS; level++) begin
       set[level] = reference[level] <= (VAR_W + 2)'(64) ? saturate(reference[level]) :
           saturate((reference[level] >> 1) + (VAR_W + 2)'(32));
@@ -553,7 +550,6 @@ module cfec_tracker
   endfunction
 
   localparam logic [VAR_W-1:0] SIGMA_RESET = VAR_W'(256);  // E = 256.0 and F = 1.0
-  localparam logic [VAR_W+1:0] TRIPLE_RESET = (VAR_W + 2)'(3 * 256);
 
   logic [TRIBS-1:0][THRESHOLDS-1:0][THRESHOLD_W-1:0] qpsk_threshold;
   logic [TRIBS-1:0][THRESHOLDS-1:0][THRESHOLD_W-1:0] qam_outer_threshold;
@@ -563,16 +559,16 @@ module cfec_tracker
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int trib = 0; trib < TRIBS; trib++) begin
-        qpsk_threshold[trib]      <= reference_thresholds(SIGMA_RESET, TRIPLE_RESET, 6);
-        qam_outer_threshold[trib] <= reference_thresholds(SIGMA_RESET, TRIPLE_RESET, 5);
-        qam_sign_threshold[trib]  <= sign_thresholds(SIGMA_RESET, TRIPLE_RESET);
+        qpsk_threshold[trib]      <= reference_thresholds(SIGMA_RESET, 5);
+        qam_outer_threshold[trib] <= reference_thresholds(SIGMA_RESET, 4);
+        qam_sign_threshold[trib]  <= sign_thresholds(SIGMA_RESET);
       end
       erase <= '0;
     end else if (start_9) begin
       for (int trib = 0; trib < TRIBS; trib++) begin
-        qpsk_threshold[trib]      <= reference_thresholds(sigma_9[trib], triple_9[trib], 6);
-        qam_outer_threshold[trib] <= reference_thresholds(sigma_9[trib], triple_9[trib], 5);
-        qam_sign_threshold[trib]  <= sign_thresholds(sigma_9[trib], triple_9[trib]);
+        qpsk_threshold[trib]      <= reference_thresholds(sigma_9[trib], 5);
+        qam_outer_threshold[trib] <= reference_thresholds(sigma_9[trib], 4);
+        qam_sign_threshold[trib]  <= sign_thresholds(sigma_9[trib]);
       end
       erase <= erase_9;
     end

@@ -104,12 +104,12 @@ package cfec_front_reference_pkg;
         state = group >= 2 ? ewma_after[group-2][trib] : 65536;
         sigma = (state * floored(factor[trib])) >> 14;
         if (sigma > 65535) sigma = 65535;
-        set.qpsk[trib][0]  = sigma >> 6;
-        set.qpsk[trib][1]  = sigma >> 5;
-        set.qpsk[trib][2]  = (3 * sigma) >> 6;
-        set.outer[trib][0] = sigma >> 5;
-        set.outer[trib][1] = sigma >> 4;
-        set.outer[trib][2] = (3 * sigma) >> 5;
+        set.qpsk[trib][0]  = sigma >> 5;
+        set.qpsk[trib][1]  = sigma >> 4;
+        set.qpsk[trib][2]  = sigma >> 3;
+        set.outer[trib][0] = sigma >> 4;
+        set.outer[trib][1] = sigma >> 3;
+        set.outer[trib][2] = sigma >> 2;
         foreach (reference[level]) begin
           reference[level] = set.outer[trib][level];
           set.sign[trib][level] = reference[level] <= 64 ? reference[level] :
