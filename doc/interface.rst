@@ -235,10 +235,12 @@ Channel-quality tracker
 
 Samples are taken in groups of 16 valid clocks. A group starts at a valid clock
 with ``enh_strobe`` high, and the factor F_g of each tributary in that clock
-belongs to group g. A group ends at the next strobe, whether or not it has
-reached 16 valid clocks, and its sum saturates. Group numbers count from the
+belongs to group g. A group ends after 16 valid clocks or at the next strobe,
+whichever comes first. Valid clocks outside a group are not counted and keep
+the thresholds and fault state of the last group. Group numbers count from the
 first strobe after ``rst_n`` rises. Samples before that strobe are quantized
-with the reset value of E and a factor of 64, and they are not counted.
+with the reset value of E and a factor of 64. The modulation of a sample is the
+active one in the clock it enters.
 
 The factor is unsigned with 6 fraction bits (64 is 1.0). Values below 16 are
 taken as 16. Its reciprocal is R = round(16384 / F), computed by table.
@@ -263,15 +265,21 @@ groups 0 and 1). Thresholds of group g use this σ²ₑ. The lag of two groups
 gives the pipeline time to finish the sums.
 
 A core is bad in group g when V_g of either of its tributaries exceeds
-``FAULT_LEVEL``. After ``FAULT_ENTER`` consecutive bad groups it is faulted,
+``FAULT_LEVEL``. A collapsed core gives V_g = 4,096 in QPSK and 1,024 in
+16QAM, so software sets ``FAULT_LEVEL`` with the modulation (the reset value
+suits QPSK). A count of zero in ``FAULT_ENTER``, ``FAULT_EXIT``, ``LOCK_CNT``,
+``UNLOCK_CNT`` or ``ID_PERSIST`` acts as one. After ``FAULT_ENTER`` consecutive bad groups it is faulted,
 and after ``FAULT_EXIT`` consecutive good groups it recovers. The fault state
 decided at the end of group g applies to the samples of group g+2 onward. A
 faulted core emits erased soft bits with the erasure mark.
 
 For the pre-FEC BER estimate, each tributary counts the sample values of its
-subset with |y| < ``BER_EDGE``, on every valid clock from the first strobe
-after ``rst_n``. ``BER_SAMPLES`` counts the subset values of one tributary in
-the same clocks. Tributaries of a disabled core count nothing. With n such values among T, software estimates
+subset with |y| < ``BER_EDGE``, on every valid clock inside a group.
+``BER_SAMPLES`` counts the subset values of one tributary in the same clocks.
+The tracker runs on every core whatever ``CORE_EN`` says, and
+``STATUS.CORE_FAULT`` and the ``CORE_FAULT`` interrupt are masked by
+``CORE_EN``. A core that is enabled again stays erased until its fault state
+recovers. With n such values among T, software estimates
 BER ≈ (n/T)·σ²/(2·``BER_EDGE``·A) for QPSK (A = 64), which follows from the
 Gaussian tail. ``NOISE_VAR[t]`` reports E >> 8.
 
@@ -592,7 +600,9 @@ one plus one. Until the first right check after locking, the lane has no frame
 count and the deskew does not use it. A core ID is accepted after
 ``ID_PERSIST`` consecutive frames in lock with a right check and the same ID.
 A frame with a wrong check restarts that run. An accepted ID stays until the
-lane unlocks or a different ID has persisted as long.
+lane unlocks or a different ID has persisted as long. The core ID and the
+frame count become invalid at unlock. A change of the active modulation or
+core count sends every aligner back to hunt at once.
 
 Deskew and lane reorder
 -----------------------
