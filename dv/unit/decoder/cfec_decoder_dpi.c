@@ -85,6 +85,8 @@ typedef struct testbench {
   long errors;
   long resets;
   long latency;
+  long protocol_errors;
+  long nonzero_before_interval;  /* model count at the start of the last interval */
   long reason_count[6];  /* flagged blocks by model flag reason */
   long epoch_completed;  /* blocks completed since the last reset */
   long drains_due;       /* drains of earlier epochs */
@@ -457,6 +459,9 @@ int tb_next_write(int *gap, int *reset_clocks, svBitVecVal *soft, int *write_ind
 /* The write is driven in this clock */
 void tb_write_applied(void) {
   if (!tb.pending) return;
+  if (tb.write.write_index == CFEC_WRITES_PER_BLOCK - 1) {
+    tb.nonzero_before_interval = cfec_decoder_activity(tb.model)->nonzero;
+  }
   cfec_decoder_write(tb.model, &tb.write);
   tb.pending = 0;
   if (tb.write.write_index == CFEC_WRITES_PER_BLOCK - 1) tb.epoch_completed++;
@@ -485,8 +490,8 @@ void tb_block(int flagged, int frame_start) {
   tb.rtl_flagged += flagged != 0;
   if (!cfec_decoder_pop(tb.model, &tb.expected)) {
     tb.have_expected = 0;
-    fail("descriptor with no block expected (flagged %d, frame start %d)", flagged,
-         frame_start);
+    fail("descriptor with no block expected (flagged %d, frame start %d), %ld blocks filled",
+         flagged, frame_start, tb.epoch_completed);
     return;
   }
   tb.have_expected = 1;
@@ -517,7 +522,8 @@ void tb_block(int flagged, int frame_start) {
 void tb_drain(int row_group, const svBitVecVal *bits, const svBitVecVal *flips) {
   int n = tb.n;
   if (!tb.have_expected) {
-    fail("drain row group %d with no block expected", row_group);
+    fail("drain row group %d with no block expected, %ld blocks filled", row_group,
+         tb.epoch_completed);
     return;
   }
   if (row_group != tb.next_group) {
@@ -554,6 +560,14 @@ void tb_drain(int row_group, const svBitVecVal *bits, const svBitVecVal *flips) 
   (void)n;
 }
 
+/* Shown only a few times, so that data errors still show */
+void tb_protocol_error(int block_valid, int drain_valid, int row_group) {
+  if (++tb.protocol_errors <= 3) {
+    printf("ERROR: block valid %d in a clock with drain valid %d and row group %d\n", block_valid,
+           drain_valid, row_group);
+  }
+}
+
 /* Clocks from the write that starts a block's drain interval to its last row */
 void tb_latency(int clocks) {
   if (tb.latency < 0) {
@@ -564,7 +578,8 @@ void tb_latency(int clocks) {
   }
 }
 
-int tb_finish(int decoded_pulses, int uncorrectable_pulses) {
+int tb_finish(int decoded_pulses, int uncorrectable_pulses, int64_t engine_decodes,
+              int64_t flip_writes) {
   const cfec_activity_t *activity = cfec_decoder_activity(tb.model);
   int waiting = cfec_decoder_pending(tb.model);
   if (waiting) fail("%d drained blocks of the model never left the design", waiting);
@@ -581,6 +596,19 @@ int tb_finish(int decoded_pulses, int uncorrectable_pulses) {
   if (tb.w0_block >= 0 && !tb.w0_seen) {
     fail("block %ld did not leave W0 flagged by the W0 rule alone", tb.w0_block);
   }
+  /* Activity counts of the design against the model, for target 3. The design
+     may count a decode at a later pipeline stage, and the pipeline stops with
+     the last interval, so only that interval's reads may be missing. */
+  if (tb.resets == 0 &&
+      (engine_decodes > activity->nonzero || engine_decodes < tb.nonzero_before_interval)) {
+    fail("%lld nonzero decodes counted by the design, %ld by the model (%ld before the last "
+         "interval)",
+         (long long)engine_decodes, activity->nonzero, tb.nonzero_before_interval);
+  }
+  if (tb.resets == 0 && flip_writes != activity->flip_writes) {
+    fail("%lld flip writes counted by the design, %ld by the model", (long long)flip_writes,
+         activity->flip_writes);
+  }
   if (tb.test_case == CASE_NOISELESS && tb.rtl_flagged > 1) {
     fail("%ld flagged blocks in a noiseless run, only block 0 may be", tb.rtl_flagged);
   }
@@ -589,6 +617,9 @@ int tb_finish(int decoded_pulses, int uncorrectable_pulses) {
     fail("%ld blocks left the design, %ld expected", tb.compared_blocks, due);
   }
 
+  if (tb.protocol_errors) {
+    fail("%ld clocks where block valid and the first row group disagree", tb.protocol_errors);
+  }
   printf("blocks compared %ld, flagged %ld, unflagged checked against the payload %ld\n",
          tb.compared_blocks, tb.rtl_flagged, tb.unflagged_checked);
   printf("flag reasons: row pair %ld, column pair %ld, W0 flip %ld, erased %ld, start %ld, "

@@ -38,13 +38,22 @@ module cfec_decoder_tb;
     input bit [WRITE_BITS-1:0] flips
   );
   import "DPI-C" function void tb_latency(input int clocks);
+  import "DPI-C" function void tb_protocol_error(
+    input int block_valid,
+    input int drain_valid,
+    input int row_group
+  );
   import "DPI-C" function int tb_finish(
-    input int decoded_pulses,
-    input int uncorrectable_pulses
+    input int     decoded_pulses,
+    input int     uncorrectable_pulses,
+    input longint engine_decodes,
+    input longint flip_writes
   );
 
   logic clk;
   logic rst_n;
+  logic [$clog2(ENGINES+1)-1:0] engine_decodes;
+  logic [$clog2(FLIP_PORTS+1)-1:0] flip_writes;
 
   cfec_fill_if fill ();
   cfec_cfg_if cfg ();
@@ -53,13 +62,15 @@ module cfec_decoder_tb;
   cfec_status_if status ();
 
   cfec_decoder u_decoder (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .fill  (fill.sink),
-      .cfg   (cfg.unit),
-      .drain (drain.source),
-      .block (block.source),
-      .status(status.decoder)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fill          (fill.sink),
+      .cfg           (cfg.unit),
+      .drain         (drain.source),
+      .block         (block.source),
+      .status        (status.decoder),
+      .engine_decodes(engine_decodes),
+      .flip_writes   (flip_writes)
   );
 
   // CLOCK
@@ -101,7 +112,8 @@ module cfec_decoder_tb;
   assign cfg.apply_load = 1'b0;
 
   // MONITOR
-  int cycle;
+  longint engine_decode_total;
+  longint flip_write_total;
   int completions;
   int drained;
   int completion_cycle[MAX_BLOCKS];
@@ -109,9 +121,12 @@ module cfec_decoder_tb;
   int uncorrectable_pulses;
   logic was_in_reset;
 
+  function automatic int clock_count();
+    return int'(($realtime - HALF_PERIOD) / (2 * HALF_PERIOD));
+  endfunction
+
   always @(posedge clk) begin
-    cycle = int'(($realtime - HALF_PERIOD) / (2 * HALF_PERIOD));
-    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+    if (clock_count() > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", clock_count());
 
     if (!rst_n) begin
       if (!was_in_reset) tb_reset();
@@ -120,21 +135,29 @@ module cfec_decoder_tb;
       drained <= 0;
       decoded_pulses <= 0;
       uncorrectable_pulses <= 0;
+      engine_decode_total <= 0;
+      flip_write_total <= 0;
     end else begin
       was_in_reset <= 1'b0;
 
       if (fill.valid && fill.write_index == 4'(WRITES_PER_BLOCK - 1)) begin
-        completion_cycle[completions%MAX_BLOCKS] <= cycle;
+        completion_cycle[completions%MAX_BLOCKS] <= clock_count();
         completions <= completions + 1;
       end
 
-      if (block.valid) tb_block(int'(block.flagged), int'(block.frame_start));
+      // The descriptor belongs to the clock of the first row group
+      if (block.valid != (drain.valid && drain.row_group == 0)) begin
+        tb_protocol_error(int'(block.valid), int'(drain.valid), int'(drain.row_group));
+      end
+      if (drain.valid && drain.row_group == 0) begin
+        tb_block(int'(block.flagged), int'(block.frame_start));
+      end
 
       if (drain.valid) begin
         tb_drain(int'(drain.row_group), drain.bits, drain.flips);
         if (drain.row_group == 4'(WRITES_PER_BLOCK - 1)) begin
           if (drained + 6 < completions) begin
-            tb_latency(cycle - completion_cycle[(drained+6)%MAX_BLOCKS]);
+            tb_latency(clock_count() - completion_cycle[(drained+6)%MAX_BLOCKS]);
           end
           drained <= drained + 1;
         end
@@ -142,6 +165,8 @@ module cfec_decoder_tb;
 
       decoded_pulses <= decoded_pulses + int'(status.block_decoded);
       uncorrectable_pulses <= uncorrectable_pulses + int'(status.block_uncorrectable);
+      engine_decode_total <= engine_decode_total + longint'(engine_decodes);
+      flip_write_total <= flip_write_total + longint'(flip_writes);
     end
   end
 
@@ -210,7 +235,7 @@ module cfec_decoder_tb;
     fill.valid <= 1'b0;
     repeat (DRAIN_WAIT) @(posedge clk);
 
-    errors = tb_finish(decoded_pulses, uncorrectable_pulses);
+    errors = tb_finish(decoded_pulses, uncorrectable_pulses, engine_decode_total, flip_write_total);
     if (errors != 0) $fatal(1, "decoder test failed with %0d errors", errors);
     $finish;
   end
