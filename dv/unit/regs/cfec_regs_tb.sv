@@ -1,0 +1,498 @@
+module cfec_regs_tb;
+  import cfec_pkg::*;
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam longint CLOCK_LIMIT = 100_000;
+
+  // REGISTER MAP AS SPECIFIED
+  typedef struct {
+    logic [11:0] address;
+    string       name;
+    logic [31:0] reset;
+    logic [31:0] writable;  // RW bits
+  } register_t;
+
+  localparam int CONFIG_REGISTERS = 5;
+  register_t config_map[CONFIG_REGISTERS] = '{
+      '{12'h010, "CFG_MODE", 32'h0000_01F0, 32'h0000_01F1},
+      '{12'h014, "CFG_ALIGN", 32'h0003_4306, 32'h000F_FF3F},
+      '{12'h018, "CFG_DESKEW", 32'h0000_0404, 32'h0000_FFFF},
+      '{12'h01C, "CFG_QUANT", 32'h0000_0833, 32'h0000_FF73},
+      '{12'h020, "CFG_FAULT", 32'h0804_0800, 32'hFFFF_FFFF}
+  };
+
+  localparam logic [11:0] ADDR_ID = 12'h000;
+  localparam logic [11:0] ADDR_BUILD = 12'h004;
+  localparam logic [11:0] ADDR_CTRL = 12'h008;
+  localparam logic [11:0] ADDR_STATUS = 12'h00C;
+  localparam logic [11:0] ADDR_ACTIVE = 12'h030;
+  localparam logic [11:0] ADDR_IRQ_RAW = 12'h080;
+  localparam logic [11:0] ADDR_IRQ_EN = 12'h084;
+  localparam logic [11:0] ADDR_IRQ_STATUS = 12'h088;
+  localparam logic [11:0] ADDR_BLOCKS_DECODED = 12'h140;
+  localparam logic [11:0] ADDR_DROPPED = 12'h168;
+  localparam logic [11:0] ADDR_NOISE_VAR = 12'h200;
+  localparam logic [31:0] CTRL_APPLY = 32'h1;
+  localparam logic [31:0] CTRL_RESYNC = 32'h2;
+  localparam logic [31:0] CTRL_SNAPSHOT = 32'h4;
+  localparam logic [31:0] CTRL_SNAPSHOT_CLEAR = 32'h8;
+
+  logic clk;
+  logic presetn;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  cfec_cfg_if cfg ();
+  cfec_status_if status ();
+
+  cfec_regs u_dut (
+      .clk    (clk),
+      .presetn(presetn),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr),
+      .cfg    (cfg),
+      .status (status),
+      .irq    (irq)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1.25ns clk = !clk;
+  end
+
+  int     errors;
+  longint clock_count;
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors < 40) $display("%t ERROR: %s", $time, text);
+  endfunction
+
+  always @(posedge clk) begin
+    clock_count <= clock_count + 1;
+    if (clock_count > CLOCK_LIMIT) $fatal(1, "FAIL: watchdog after %0d clocks", clock_count);
+  end
+
+  // APB REQUESTER
+  // Every transfer ends with one idle clock. Verilator 5.052 can lose the later
+  // of two nonblocking writes to one signal in one time step when they come
+  // from tasks called in a loop, so no signal is written twice per clock.
+  task automatic transfer(input logic write, input logic [11:0] address, input logic [31:0] value,
+                          input logic [3:0] strobes, output logic [31:0] data, output logic error);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= address;
+    pwdata  <= value;
+    pstrb   <= strobes;
+    @(posedge clk);
+    penable <= 1'b1;
+    do @(posedge clk); while (!pready);
+    data  = prdata;
+    error = pslverr;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic write_register(input logic [11:0] address, input logic [31:0] value,
+                                input logic [3:0] strobes = 4'hF);
+    logic [31:0] data;
+    logic error;
+    transfer(1'b1, address, value, strobes, data, error);
+    if (error) fail($sformatf("write of %h raised pslverr", address));
+  endtask
+
+  task automatic read_register(input logic [11:0] address, output logic [31:0] data);
+    logic error;
+    transfer(1'b0, address, 32'h0, 4'h0, data, error);
+    if (error) fail($sformatf("read of %h raised pslverr", address));
+  endtask
+
+  task automatic expect_register(input logic [11:0] address, input logic [31:0] expected,
+                                 input string what);
+    logic [31:0] data;
+    read_register(address, data);
+    if (data !== expected)
+      fail($sformatf("%s: %h reads %h, expected %h", what, address, data, expected));
+  endtask
+
+  task automatic read_counter(input logic [11:0] address, output longint value);
+    logic [31:0] low;
+    logic [31:0] high;
+    read_register(address, low);
+    read_register(address + 12'h4, high);
+    if (high[31:16] != 0) fail($sformatf("counter %h HI word has bits above 47", address));
+    value = longint'({high, low});
+  endtask
+
+  // Events are driven by the sequence itself, so that one process owns them
+  task automatic set_event(input string event_name, input logic value);
+    case (event_name)
+      "block": status.block_decoded <= value;
+      "frame_boundary": status.frame_boundary <= value;
+      "truncation": status.truncation <= value;
+      default: ;
+    endcase
+  endtask
+
+  // A write whose access clock carries a status event
+  task automatic write_with_event(input logic [11:0] address, input logic [31:0] value,
+                                  input string event_name);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= address;
+    pwdata  <= value;
+    pstrb   <= 4'hF;
+    @(posedge clk);
+    penable <= 1'b1;
+    set_event(event_name, 1'b1);
+    @(posedge clk);
+    set_event(event_name, 1'b0);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic pulse(input string event_name);
+    set_event(event_name, 1'b1);
+    @(posedge clk);
+    set_event(event_name, 1'b0);
+    @(posedge clk);
+  endtask
+
+  task automatic interface_reset();
+    presetn <= 1'b0;
+    repeat (4) @(posedge clk);
+    presetn <= 1'b1;
+  endtask
+
+  // CHECKS
+  task automatic check_reset_values();
+    expect_register(ADDR_ID, 32'hCFEC_0001, "ID");
+    expect_register(ADDR_BUILD, {8'(DECODE_DEPTH), 8'(COMMIT_BUDGET), 8'(ENGINES), 8'(N)}, "BUILD");
+    expect_register(ADDR_CTRL, 32'h0, "CTRL");
+    expect_register(ADDR_STATUS, 32'h0, "STATUS");
+    for (int index = 0; index < CONFIG_REGISTERS; index++) begin
+      expect_register(config_map[index].address, config_map[index].reset, config_map[index].name);
+      expect_register(ADDR_ACTIVE + 12'(4 * index), config_map[index].reset, "ACTIVE");
+    end
+    expect_register(ADDR_IRQ_RAW, 32'h0, "IRQ_RAW");
+    expect_register(ADDR_IRQ_EN, 32'h0, "IRQ_EN");
+    expect_register(ADDR_IRQ_STATUS, 32'h0, "IRQ_STATUS");
+    for (logic [11:0] address = 12'h100; address < 12'h1C8; address += 12'h8) begin
+      if (address == 12'h178) continue;
+      expect_register(address, 32'h0, "counter LO");
+      expect_register(address + 12'h4, 32'h0, "counter HI");
+    end
+    if (irq !== 1'b0) fail("irq high after reset");
+  endtask
+
+  task automatic check_access_types();
+    // Read-only registers ignore writes
+    write_register(ADDR_ID, 32'h1234_5678);
+    expect_register(ADDR_ID, 32'hCFEC_0001, "ID after a write");
+    write_register(ADDR_STATUS, 32'hFFFF_FFFF);
+    expect_register(ADDR_STATUS, 32'h0, "STATUS after a write");
+    write_register(ADDR_IRQ_RAW, 32'hFF);
+    expect_register(ADDR_IRQ_RAW, 32'h0, "IRQ_RAW after a write");
+    write_register(ADDR_ACTIVE, 32'h0);
+    expect_register(ADDR_ACTIVE, config_map[0].reset, "ACTIVE_MODE after a write");
+    write_register(ADDR_BLOCKS_DECODED, 32'hFFFF_FFFF);
+    expect_register(ADDR_BLOCKS_DECODED, 32'h0, "counter after a write");
+
+    // RW registers keep only their fields, byte by byte
+    for (int index = 0; index < CONFIG_REGISTERS; index++) begin
+      logic [31:0] expected;
+      logic [31:0] value;
+      expected = config_map[index].reset;
+      write_register(config_map[index].address, 32'hFFFF_FFFF);
+      expected = config_map[index].writable;
+      expect_register(config_map[index].address, expected, {config_map[index].name, " ones"});
+      for (int lane = 0; lane < 4; lane++) begin
+        logic [ 3:0] strobes;
+        logic [31:0] lane_mask;
+        value = $urandom();
+        strobes = 4'(1 << lane) | 4'($urandom_range(15) & 4'h5);
+        lane_mask = {{8{strobes[3]}}, {8{strobes[2]}}, {8{strobes[1]}}, {8{strobes[0]}}};
+        write_register(config_map[index].address, value, strobes);
+        expected = (expected & ~(lane_mask & config_map[index].writable))
+            | (value & lane_mask & config_map[index].writable);
+        expect_register(config_map[index].address, expected, {config_map[index].name, " pstrb"});
+      end
+      // ACTIVE is untouched until an apply
+      expect_register(ADDR_ACTIVE + 12'(4 * index), config_map[index].reset, "ACTIVE before apply");
+      write_register(config_map[index].address, config_map[index].reset);
+    end
+
+    write_register(ADDR_IRQ_EN, 32'hFFFF_FFFF);
+    expect_register(ADDR_IRQ_EN, 32'h0000_00FF, "IRQ_EN ones");
+    write_register(ADDR_IRQ_EN, 32'h0000_0000, 4'h0);
+    expect_register(ADDR_IRQ_EN, 32'h0000_00FF, "IRQ_EN without strobes");
+    write_register(ADDR_IRQ_EN, 32'h0);
+  endtask
+
+  task automatic check_unmapped();
+    logic [11:0] addresses[$] = '{
+        12'h024,
+        12'h02C,
+        12'h044,
+        12'h07C,
+        12'h08C,
+        12'h0FC,
+        12'h178,
+        12'h17C,
+        12'h1C8,
+        12'h1FC,
+        12'h220,
+        12'h800,
+        12'hFFC
+    };
+    repeat (8) addresses.push_back(12'h400 + 12'($urandom_range(255) * 4));
+    foreach (addresses[index]) begin
+      logic [31:0] data;
+      logic error;
+      transfer(1'b0, addresses[index], 32'h0, 4'h0, data, error);
+      if (!error || data != 0) begin
+        fail($sformatf("unmapped %h read %h with pslverr %0d", addresses[index], data, error));
+      end
+    end
+  endtask
+
+  task automatic check_noise_var();
+    for (int tributary = 0; tributary < TRIBS; tributary++) begin
+      status.noise_var[tributary] = 16'(16'h1111 * (tributary + 1) + 16'h0101);
+    end
+    for (int tributary = 0; tributary < TRIBS; tributary++) begin
+      expect_register(ADDR_NOISE_VAR + 12'(4 * tributary),
+                      32'(16'(16'h1111 * (tributary + 1) + 16'h0101)), "NOISE_VAR");
+    end
+  endtask
+
+  task automatic check_apply();
+    // Shadow written, apply pending until the frame boundary
+    write_register(12'h018, 32'h0000_1234);
+    write_register(ADDR_CTRL, CTRL_APPLY);
+    expect_register(ADDR_STATUS, 32'h1, "STATUS with an apply pending");
+    expect_register(ADDR_ACTIVE + 12'h8, 32'h0000_0404, "ACTIVE_DESKEW before the boundary");
+    write_register(ADDR_CTRL, CTRL_APPLY);  // a second apply changes nothing
+    if (cfg.read_margin != 8'h04) fail("active read margin moved before the boundary");
+    pulse("frame_boundary");
+    expect_register(ADDR_ACTIVE + 12'h8, 32'h0000_1234, "ACTIVE_DESKEW after the boundary");
+    expect_register(ADDR_STATUS, 32'h0, "STATUS after the load");
+    if (cfg.read_margin != 8'h34 || cfg.lost_frames != 8'h12)
+      fail("cfg does not carry the active set");
+    expect_register(ADDR_IRQ_RAW, 32'h80, "APPLY_DONE raised");
+    pulse("frame_boundary");
+    expect_register(ADDR_IRQ_RAW, 32'h80, "no second load");
+
+    // A shadow write in the load clock waits for the next apply
+    write_register(12'h018, 32'h0000_5656);
+    write_register(ADDR_CTRL, CTRL_APPLY);
+    write_with_event(12'h018, 32'h0000_7878, "frame_boundary");
+    expect_register(ADDR_ACTIVE + 12'h8, 32'h0000_5656, "load takes the old shadow");
+    expect_register(12'h018, 32'h0000_7878, "shadow keeps the write of the load clock");
+    expect_register(ADDR_STATUS, 32'h0, "no apply pending after the load");
+
+    // Apply in the load clock of nothing pending waits for the next boundary
+    write_with_event(ADDR_CTRL, CTRL_APPLY, "frame_boundary");
+    expect_register(ADDR_STATUS, 32'h1, "apply written in a boundary clock is pending");
+    pulse("frame_boundary");
+    expect_register(ADDR_ACTIVE + 12'h8, 32'h0000_7878, "second load");
+
+    // Three-core mode follows CORE_EN
+    write_register(12'h010, 32'h0000_01B1);
+    write_register(ADDR_CTRL, CTRL_APPLY);
+    pulse("frame_boundary");
+    if (!cfg.three_core || cfg.core_enable != 4'hB || cfg.modulation != MOD_16QAM) begin
+      fail("three cores and 16QAM not active");
+    end
+    write_register(12'h010, 32'h0000_0130);
+    write_register(ADDR_CTRL, CTRL_APPLY);
+    pulse("frame_boundary");
+    if (cfg.three_core) fail("two cores taken as three-core mode");
+    write_register(12'h018, 32'h0000_0404);
+    write_register(12'h010, 32'h0000_01F0);
+    write_register(ADDR_CTRL, CTRL_APPLY);
+    pulse("frame_boundary");
+
+    // RESYNC is a one-clock pulse
+    fork
+      write_register(ADDR_CTRL, CTRL_RESYNC);
+      begin
+        int pulses = 0;
+        repeat (6) begin
+          @(posedge clk);
+          if (cfg.resync_request) pulses++;
+        end
+        if (pulses != 1) fail($sformatf("RESYNC gave %0d pulses", pulses));
+      end
+    join
+    expect_register(ADDR_CTRL, 32'h0, "CTRL after RESYNC");
+    write_register(ADDR_IRQ_STATUS, 32'hFF);
+  endtask
+
+  task automatic check_interrupts();
+    // W1C against a new event in the same clock
+    write_register(ADDR_IRQ_EN, 32'h04);
+    pulse("truncation");
+    expect_register(ADDR_IRQ_STATUS, 32'h04, "OUT_TRUNCATED pending");
+    if (!irq) fail("irq low with an enabled source pending");
+    write_with_event(ADDR_IRQ_STATUS, 32'h04, "truncation");
+    expect_register(ADDR_IRQ_RAW, 32'h04, "bit stays set when its event meets the clear");
+    write_register(ADDR_IRQ_STATUS, 32'h04);
+    expect_register(ADDR_IRQ_RAW, 32'h00, "bit cleared");
+    @(posedge clk);
+    if (irq) fail("irq high with nothing pending");
+
+    // A pending source that is not enabled does not raise irq
+    write_register(ADDR_IRQ_EN, 32'h01);
+    pulse("truncation");
+    @(posedge clk);
+    if (irq) fail("irq high for a disabled source");
+    expect_register(ADDR_IRQ_STATUS, 32'h00, "IRQ_STATUS masks by IRQ_EN");
+    write_register(ADDR_IRQ_STATUS, 32'h04, 4'h0);
+    expect_register(ADDR_IRQ_RAW, 32'h04, "clear without strobes");
+    write_register(ADDR_IRQ_STATUS, 32'h04);
+    write_register(ADDR_IRQ_EN, 32'h00);
+  endtask
+
+  task automatic check_counters();
+    longint value;
+    // Five blocks, a snapshot, then a snapshot-and-clear that meets a sixth
+    repeat (5) pulse("block");
+    read_counter(ADDR_BLOCKS_DECODED, value);
+    if (value != 0) fail("counter read before a snapshot is not the old snapshot");
+    write_register(ADDR_CTRL, CTRL_SNAPSHOT);
+    read_counter(ADDR_BLOCKS_DECODED, value);
+    if (value != 5) fail($sformatf("BLOCKS_DECODED snapshot %0d, expected 5", value));
+    write_with_event(ADDR_CTRL, CTRL_SNAPSHOT_CLEAR, "block");
+    read_counter(ADDR_BLOCKS_DECODED, value);
+    if (value != 5) fail($sformatf("snapshot-and-clear gave %0d, expected 5", value));
+    write_register(ADDR_CTRL, CTRL_SNAPSHOT);
+    read_counter(ADDR_BLOCKS_DECODED, value);
+    if (value != 1) fail($sformatf("increment in the clear clock counted %0d, expected 1", value));
+
+    // Wide increments and saturation
+    status.dropped_beats <= 8'd200;
+    @(posedge clk);
+    status.dropped_beats <= 8'd0;
+    @(posedge clk);
+    force u_dut.u_dropped_beats.count = 48'hFFFF_FFFF_FF00;
+    @(posedge clk);
+    release u_dut.u_dropped_beats.count;
+    status.dropped_beats <= 8'd255;
+    @(posedge clk);
+    status.dropped_beats <= 8'd0;
+    @(posedge clk);
+    write_register(ADDR_CTRL, CTRL_SNAPSHOT);
+    read_counter(ADDR_DROPPED, value);
+    if (value != 64'h0000_FFFF_FFFF_FFFF)
+      fail($sformatf("OUT_DROPPED_BEATS %h did not saturate", value));
+    write_register(ADDR_CTRL, CTRL_SNAPSHOT_CLEAR);
+    write_register(ADDR_CTRL, CTRL_SNAPSHOT);
+    read_counter(ADDR_DROPPED, value);
+    if (value != 0) fail("clear left a count");
+  endtask
+
+  task automatic check_presetn();
+    logic [31:0] data;
+    logic error;
+    bit completed;
+    write_register(12'h014, 32'h0001_1111);
+    write_register(ADDR_IRQ_EN, 32'hFF);
+    pulse("truncation");
+    // A transfer started in reset does not complete
+    presetn <= 1'b0;
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+    paddr <= ADDR_ID;
+    @(posedge clk);
+    penable <= 1'b1;
+    completed = 1'b0;
+    repeat (5) begin
+      @(posedge clk);
+      if (pready) completed = 1'b1;
+    end
+    if (completed) fail("pready high in presetn");
+    psel <= 1'b0;
+    penable <= 1'b0;
+    presetn <= 1'b1;
+    // An access in the first clock after reset
+    transfer(1'b0, ADDR_ID, 32'h0, 4'h0, data, error);
+    if (data != 32'hCFEC_0001 || error) fail("first access after presetn failed");
+    check_reset_values();
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    clock_count = 0;
+    presetn = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    status.block_decoded = 1'b0;
+    status.frame_boundary = 1'b0;
+    status.truncation = 1'b0;
+    status.dropped_beats = '0;
+    status.lane_locked = '0;
+    status.core_fault = '0;
+    status.id_alarm = '0;
+    status.core_id = '0;
+    status.deskew_synced = 1'b0;
+    status.lock_lost = '0;
+    status.fault_entered = '0;
+    status.skew_overflow = 1'b0;
+    status.resync = 1'b0;
+    status.noise_var = '0;
+    status.ber_sample_event = 1'b0;
+    status.ber_margin_count = '0;
+    status.ber_sample_count = '0;
+    status.corrected_ones = '0;
+    status.corrected_zeros = '0;
+    status.block_uncorrectable = 1'b0;
+    status.frame_out = 1'b0;
+    repeat (4) @(posedge clk);
+    presetn <= 1'b1;
+
+    check_reset_values();
+    check_access_types();
+    check_unmapped();
+    check_noise_var();
+    check_apply();
+    check_interrupts();
+    check_counters();
+    check_presetn();
+
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,13 @@
+TEST_TOP := cfec_regs_tb
+TEST_NAME := regs
+TEST_DEFINES := CFEC_N=128
+TEST_SV := rtl/cfec_pkg.sv \
+	rtl/if/cfec_cfg_if.sv \
+	rtl/if/cfec_status_if.sv \
+	rtl/control/cfec_regs_counter.sv \
+	rtl/control/cfec_regs.sv \
+	rtl/checkers/cfec_regs_checker.sv \
+	dv/unit/regs/regs.vlt \
+	dv/unit/regs/cfec_regs_tb.sv
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../../verilator.mk
