@@ -30,7 +30,6 @@ module cfec_window_slot
   localparam int LANE_BITS = $clog2(ENGINE_LANES);
   localparam int LANE_LAST = ENGINE_LANES - 1;
   localparam int OFFSET_BITS = $clog2(ROWS_PER_WRITE);
-  localparam int OFFSET_LAST = ROWS_PER_WRITE - 1;
   localparam row_t LANE_MASK = row_t'(LANE_LAST);
 
   logic [N-1:0] marks[N];
@@ -86,11 +85,25 @@ module cfec_window_slot
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int row = 0; row < N; row++) begin
-      if (fill_groups[row>>OFFSET_BITS]) begin
-        marks[row] <= fill_marks[row&OFFSET_LAST];
-      end
+  // Marks change only at fill. Each row group has its own clock gate, which
+  // saves a load mux on every mark flop.
+  for (genvar group = 0; group < WRITES_PER_BLOCK; group++) begin : g_group
+    logic group_clk;
+    logic [ROWS_PER_WRITE-1:0][N-1:0] group_marks;
+
+    cfec_clock_gate u_gate (
+        .clk        (clk),
+        .enable     (fill_groups[group]),
+        .test_enable(1'b0),
+        .gated_clk  (group_clk)
+    );
+
+    always_ff @(posedge group_clk) begin
+      group_marks <= fill_marks;
+    end
+
+    for (genvar offset = 0; offset < ROWS_PER_WRITE; offset++) begin : g_offset
+      assign marks[group*ROWS_PER_WRITE+offset] = group_marks[offset];
     end
   end
 
