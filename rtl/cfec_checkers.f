@@ -9,3 +9,5 @@ rtl/checkers/cfec_commit_arbiter_checker.sv
 rtl/checkers/cfec_deframer_checker.sv
 rtl/checkers/cfec_output_stage_checker.sv
 rtl/checkers/cfec_regs_checker.sv
+rtl/checkers/cfec_deskew_checker.sv
+rtl/checkers/cfec_interleaver_checker.sv

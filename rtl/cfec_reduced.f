@@ -36,3 +36,9 @@ rtl/output/cfec_deframer.sv
 rtl/output/cfec_output_stage.sv
 rtl/control/cfec_regs_counter.sv
 rtl/control/cfec_regs.sv
+rtl/if/cfec_deskew_if.sv
+rtl/front/cfec_deskew_lane.sv
+rtl/front/cfec_deskew_remap.sv
+rtl/front/cfec_deskew_read.sv
+rtl/front/cfec_deskew.sv
+rtl/front/cfec_interleaver.sv

@@ -1,0 +1,885 @@
+// Unit testbench of the deskew against a valid-clock model of the read-side rules.
+module cfec_deskew_tb;
+  import cfec_pkg::*;
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int FRAME_4 = OH_CLOCKS + DATA_CLOCKS_4;
+  localparam int FRAME_3 = OH_CLOCKS + DATA_CLOCKS_3;
+  localparam int MARGIN_MAX = 48;
+  localparam int LAG_SLACK = 8;
+  localparam int DECISION_CLOCKS = 5;
+  localparam int AGE_MAX = 511;
+  localparam int FRAME_OFFSET = 1000;  // valid clock of data clock 0 of frame 0 at zero skew
+
+  logic clk;
+  logic rst_n;
+  logic line_valid;
+  int   errors;
+  int   cycle;
+
+  cfec_cfg_if cfg ();
+  cfec_lane_if lanes[CORES] ();
+  cfec_deskew_if deskewed ();
+
+  logic deskew_synced;
+  logic skew_overflow;
+  logic resync;
+  logic [CORES-1:0] id_alarm;
+  logic [CORES-1:0][1:0] core_id;
+  logic frame_boundary;
+
+  cfec_deskew u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .line_valid    (line_valid),
+      .cfg           (cfg.unit),
+      .lanes         (lanes),
+      .out           (deskewed.source),
+      .deskew_synced (deskew_synced),
+      .skew_overflow (skew_overflow),
+      .resync        (resync),
+      .id_alarm      (id_alarm),
+      .core_id       (core_id),
+      .frame_boundary(frame_boundary)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1.25ns clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no end after %0d cycles", cycle);
+    end
+  end
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors < 30) $display("ERROR: %s", message);
+  endtask
+
+  // LANE CONTENT
+  // Soft bits and erasures of a transmitted core, frame and data clock
+  function automatic soft_t soft_bit(input int core, input int frame, input int data_clock,
+                                     input int bit_index);
+    int unsigned hash;
+    hash = core * 32'h9E3779B1 ^ frame * 32'h85EBCA77 ^ data_clock * 32'hC2B2AE3D
+        ^ bit_index * 32'h27D4EB2F;
+    hash ^= hash >> 15;
+    hash *= 32'h2C1B3C6D;
+    hash ^= hash >> 13;
+    return soft_t'(hash);
+  endfunction
+
+  function automatic bit erased_clock(input int core, input int frame, input int data_clock);
+    return ((core * 7 + frame * 13 + data_clock * 5) % 23) == 0;
+  endfunction
+
+  // SCENARIO
+  int frame_clocks;
+  int data_clocks;
+  int skew_limit;
+  int margin;
+  int lost_limit;
+  int gap_percent;
+  int count_base;
+
+  int skew[CORES];
+  int source_core[CORES];  // transmitted core carried by the physical lane
+  int reported_id[CORES];
+  int id_delay[CORES];  // valid clocks from lock to an accepted ID
+  int lock_time[CORES];  // valid clock of the last lock, or -1
+  bit lane_locked[CORES];
+  bit count_known[CORES];  // a right marker check since lock
+  int count_delay[CORES];  // valid clocks from lock to the first right check
+  int lock_event_time[$];
+  int lock_event_lane[$];
+  bit lock_event_level[$];
+  int lock_event_skew[$];
+  int resync_times[$];
+
+  // RUN RECORDS
+  // One run is a frame start and the data clocks its lane wrote after it
+  class run_t;
+    int count;
+    int frame;
+    int core;
+    int lane;
+    int write_time;
+    int written;
+    bit open;
+  endclass
+
+  run_t newest  [CORES];
+  run_t previous[CORES];
+
+  typedef struct {
+    run_t run[CORES];  // null for a substituted logical lane
+    bit discontinuity;
+    bit three_core;
+    int read_time;
+  } read_frame_t;
+
+  read_frame_t expected_frames[$];
+
+  typedef struct {
+    bit frame_start;
+    bit discontinuity;
+    bit three_core;
+    logic [CORES-1:0] erased;
+    logic [CORES-1:0] substituted;
+    soft_t [CORES-1:0][CORE_BITS-1:0] soft_bits;
+    int valid_clock;
+  } beat_t;
+
+  beat_t observed[$];
+
+  // MODEL STATE
+  typedef enum {
+    M_HUNT,
+    M_WINDOW,
+    M_DELAY,
+    M_RUN
+  } model_state_e;
+
+  model_state_e model_state;
+  int model_position;
+  int model_read_count;
+  int model_target;
+  int model_window;
+  int model_distance;
+  int model_countdown;
+  bit model_first;
+  int model_lost;
+  bit model_pending;
+  int model_resync_at;  // valid clock at which a decided resync takes effect
+  bit [CORES-1:0] model_overflow_state;
+  int model_resyncs;
+  int model_overflows;
+  bit [CORES-1:0] id_valid_before;
+  int id_before[CORES];
+  int valid_clock;
+
+  function automatic int age_of(input run_t run, input int now);
+    int age;
+    age = now - run.write_time;
+    return age > AGE_MAX ? AGE_MAX : age;
+  endfunction
+
+  // Read-time decision for frame model_read_count at valid clock now
+  task automatic decide(input int now);
+    bit known[CORES];
+    bit servable[CORES];
+    bit far[CORES];
+    bit early[CORES];
+    bit usable[CORES];
+    bit mapped[CORES];
+    bit alarm[CORES];
+    int lead[CORES];
+    run_t hit[CORES];
+    int logical_source[CORES];
+    bit logical_mapped[CORES];
+    bit found;
+    int smallest;
+    int largest;
+    bit inside_limit;
+    bit rule_late;
+    bit rule_lag;
+    bit rule_lost;
+    bit any_served;
+    bit any_enabled;
+    bit all_usable;
+    bit all_early;
+    bit [CORES-1:0] overflow;
+    read_frame_t frame;
+
+    // ID map as it stood one valid clock earlier
+    for (int lane = 0; lane < CORES; lane++) begin
+      alarm[lane] = id_valid_before[lane] && id_before[lane] >= $countones(cfg.core_enable);
+      for (int other = 0; other < CORES; other++) begin
+        if (other != lane && id_valid_before[lane] && id_valid_before[other]
+            && id_before[lane] == id_before[other]) begin
+          alarm[lane] = 1'b1;
+        end
+      end
+      mapped[lane] = id_valid_before[lane] && !alarm[lane];
+      logical_mapped[lane] = 1'b0;
+      logical_source[lane] = 0;
+    end
+    for (int lane = 0; lane < CORES; lane++) begin
+      if (mapped[lane]) begin
+        logical_mapped[id_before[lane]] = 1'b1;
+        logical_source[id_before[lane]] = lane;
+      end
+    end
+
+    found = 1'b0;
+    smallest = 0;
+    largest = 0;
+    for (int lane = 0; lane < CORES; lane++) begin
+      bit enabled_locked;
+      enabled_locked = lane_locked[lane] && count_known[lane] && cfg.core_enable[lane];
+      known[lane] = enabled_locked && newest[lane] != null;
+      hit[lane] = null;
+      if (newest[lane] != null && newest[lane].count == model_read_count) hit[lane] = newest[lane];
+      else if (previous[lane] != null && previous[lane].count == model_read_count)
+        hit[lane] = previous[lane];
+      far[lane]  = 1'b1;
+      lead[lane] = 0;
+      if (newest[lane] != null) begin
+        int difference;
+        difference = (model_read_count - newest[lane].count) & 32'hFFFF;
+        lead[lane] = age_of(newest[lane], now);
+        far[lane]  = lead[lane] == AGE_MAX;
+        if (difference == 1) lead[lane] -= frame_clocks;
+        else if (difference == 32'hFFFF) lead[lane] += frame_clocks;
+        else if (difference != 0) far[lane] = 1'b1;
+      end
+      servable[lane] = enabled_locked && hit[lane] != null &&
+          age_of(hit[lane], now) <= margin + skew_limit;
+      early[lane] = hit[lane] != null && age_of(hit[lane], now) > margin + LAG_SLACK;
+      usable[lane] = servable[lane] && mapped[lane];
+      if (known[lane] && !far[lane]) begin
+        if (!found || lead[lane] < smallest) smallest = lead[lane];
+        if (!found || lead[lane] > largest) largest = lead[lane];
+        found = 1'b1;
+      end
+    end
+
+    inside_limit = 1'b1;
+    for (int lane = 0; lane < CORES; lane++) if (known[lane] && far[lane]) inside_limit = 1'b0;
+    if (largest - smallest > skew_limit) inside_limit = 1'b0;
+
+    rule_late = 1'b0;
+    overflow  = '0;
+    for (int lane = 0; lane < CORES; lane++) begin
+      if (known[lane] && !servable[lane]) begin
+        if (inside_limit) rule_late = 1'b1;
+        else overflow[lane] = 1'b1;
+      end
+    end
+
+    any_enabled = 1'b0;
+    all_usable  = 1'b1;
+    all_early   = 1'b1;
+    for (int lane = 0; lane < CORES; lane++) begin
+      if (cfg.core_enable[lane]) begin
+        any_enabled = 1'b1;
+        if (!usable[lane]) all_usable = 1'b0;
+        if (!early[lane]) all_early = 1'b0;
+      end
+    end
+    rule_lag   = any_enabled && all_usable && all_early;
+
+    any_served = 1'b0;
+    for (int logical = 0; logical < CORES; logical++) begin
+      frame.run[logical] = null;
+      if (logical_mapped[logical] && servable[logical_source[logical]]) begin
+        frame.run[logical] = hit[logical_source[logical]];
+        any_served = 1'b1;
+      end
+    end
+    rule_lost = !any_served && model_lost >= lost_limit;
+
+    if (|(overflow & ~model_overflow_state)) model_overflows++;
+    model_overflow_state = overflow;
+
+    if ($test$plusargs("trace")) begin
+      $display(
+          "decide %0d frame %0h: known %p servable %p far %p lead %p late %0b lag %0b lost %0b",
+          now, model_read_count, known, servable, far, lead, rule_late, rule_lag, rule_lost);
+    end
+    if (rule_late || rule_lag || rule_lost || model_pending) begin
+      model_resyncs++;
+      model_pending = 1'b0;
+      model_lost = 0;
+      model_resync_at = now + DECISION_CLOCKS;
+    end else begin
+      model_lost = any_served ? 0 : (model_lost < 255 ? model_lost + 1 : 255);
+      frame.discontinuity = model_first;
+      frame.three_core = cfg.three_core;
+      frame.read_time = now;
+      model_first = 1'b0;
+      expected_frames.push_back(frame);
+    end
+  endtask
+
+  // One valid clock of the read side, errors_before the writes of that clock land
+  task automatic model_clock(input int now, input bit [CORES-1:0] starting,
+                             input int starting_count[CORES]);
+    bit any_start;
+    bit target_started;
+    int first_count;
+    any_start = 1'b0;
+    target_started = 1'b0;
+    first_count = 0;
+    for (int lane = CORES - 1; lane >= 0; lane--) begin
+      if (starting[lane]) begin
+        any_start   = 1'b1;
+        first_count = starting_count[lane];
+        if (starting_count[lane] == model_target) target_started = 1'b1;
+      end
+    end
+
+    if (model_state == M_RUN && model_resync_at == now) begin
+      model_state = M_HUNT;
+      model_resync_at = -1;
+    end
+
+    case (model_state)
+      M_HUNT: begin
+        model_position = model_position >= frame_clocks - 1 ? 0 : model_position + 1;
+        if (any_start) begin
+          model_state = M_WINDOW;
+          model_target = first_count;
+          model_window = 1;
+          model_distance = 0;
+        end
+      end
+      M_WINDOW: begin
+        model_position = model_position >= frame_clocks - 1 ? 0 : model_position + 1;
+        model_distance = target_started ? 0 : model_distance + 1;
+        if (model_window >= skew_limit) begin
+          model_state = M_DELAY;
+          model_countdown = frame_clocks + margin - model_distance;
+        end
+        model_window++;
+      end
+      M_DELAY: begin
+        if (model_countdown == 2) begin
+          model_state = M_RUN;
+          model_position = -1;
+          model_read_count = (model_target + 1) & 32'hFFFF;
+          model_first = 1'b1;
+        end else begin
+          model_countdown--;
+        end
+      end
+      default: begin
+        if (model_position == 0) begin
+          decide(now);
+          model_read_count = (model_read_count + 1) & 32'hFFFF;
+        end
+      end
+    endcase
+  endtask
+
+  // RUN stepping, after the read side of the clock
+  task automatic model_advance_position();
+    if (model_state == M_RUN) begin
+      model_position = model_position == frame_clocks - 1 ? 0 : model_position + 1;
+    end
+  endtask
+
+  // LANE DRIVER
+  task automatic apply_lock_events();
+    while (lock_event_time.size() > 0 && lock_event_time[0] <= valid_clock) begin
+      int lane;
+      lane = lock_event_lane.pop_front();
+      void'(lock_event_time.pop_front());
+      lane_locked[lane] = lock_event_level.pop_front();
+      skew[lane] = lock_event_skew.pop_front();
+      count_known[lane] = 1'b0;
+      if (lane_locked[lane]) lock_time[lane] = valid_clock;
+    end
+  endtask
+
+  task automatic drive_valid_clock();
+    bit [CORES-1:0] starting;
+    int starting_count[CORES];
+    bit [CORES-1:0] writing;
+
+    apply_lock_events();
+    if (resync_times.size() > 0 && resync_times[0] == valid_clock) begin
+      void'(resync_times.pop_front());
+      cfg.resync_request = 1'b1;
+      if (model_state == M_RUN) model_pending = 1'b1;
+    end else begin
+      cfg.resync_request = 1'b0;
+    end
+
+    for (int lane = 0; lane < CORES; lane++) begin
+      int offset;
+      int frame;
+      int position;
+      bit emit;
+      offset = valid_clock - FRAME_OFFSET - skew[lane];
+      frame = offset >= 0 ? offset / frame_clocks : -((-offset + frame_clocks - 1) / frame_clocks);
+      position = offset - frame * frame_clocks;
+      emit = lane_locked[lane] && position < data_clocks
+          && valid_clock - position >= lock_time[lane];
+      if (emit && position == 0 && valid_clock - lock_time[lane] >= count_delay[lane]) begin
+        count_known[lane] = 1'b1;
+      end
+      starting[lane] = emit && position == 0 && cfg.core_enable[lane] && count_known[lane];
+      starting_count[lane] = (frame + count_base) & 32'hFFFF;
+      writing[lane] = emit && cfg.core_enable[lane] && count_known[lane];
+      lanes_valid[lane] = emit;
+      lanes_start[lane] = emit && position == 0;
+      lanes_count[lane] = 16'((frame + count_base) & 32'hFFFF);
+      lanes_erased[lane] = emit && erased_clock(source_core[lane], frame, position);
+      for (int bit_index = 0; bit_index < CORE_BITS; bit_index++) begin
+        lanes_soft[lane][bit_index] = emit ?
+            soft_bit(source_core[lane], frame, position, bit_index) : 'x;
+      end
+      lanes_locked[lane] = lane_locked[lane];
+      lanes_count_valid[lane] = lane_locked[lane] && count_known[lane];
+      lanes_id_valid[lane] = lane_locked[lane] && valid_clock - lock_time[lane] >= id_delay[lane];
+      lanes_id[lane] = 2'(reported_id[lane]);
+      frame_of_write[lane] = frame;
+    end
+
+    model_clock(valid_clock, starting, starting_count);
+    model_advance_position();
+
+    // Writes of this clock, then the map the next clock will see
+    for (int lane = 0; lane < CORES; lane++) begin
+      bit locked_enabled;
+      locked_enabled = lane_locked[lane] && count_known[lane] && cfg.core_enable[lane];
+      if (starting[lane]) begin
+        run_t run;
+        run = new();
+        run.count = starting_count[lane];
+        run.frame = frame_of_write[lane];
+        run.core = source_core[lane];
+        run.lane = lane;
+        run.write_time = valid_clock;
+        run.written = 1;
+        run.open = 1'b1;
+        if (newest[lane] != null) newest[lane].open = 1'b0;
+        previous[lane] = newest[lane];
+        newest[lane]   = run;
+      end else if (writing[lane] && newest[lane] != null && newest[lane].open) begin
+        newest[lane].written++;
+      end
+      if (!locked_enabled) begin
+        if (newest[lane] != null) newest[lane].open = 1'b0;
+        newest[lane]   = null;
+        previous[lane] = null;
+      end
+      id_valid_before[lane] = lanes_id_valid[lane] && locked_enabled;
+      id_before[lane] = reported_id[lane];
+    end
+  endtask
+
+  logic [CORES-1:0] lanes_valid;
+  logic [CORES-1:0] lanes_start;
+  logic [CORES-1:0][15:0] lanes_count;
+  logic [CORES-1:0] lanes_erased;
+  soft_t [CORES-1:0][CORE_BITS-1:0] lanes_soft;
+  logic [CORES-1:0] lanes_locked;
+  logic [CORES-1:0] lanes_count_valid;
+  logic [CORES-1:0] lanes_id_valid;
+  logic [CORES-1:0][1:0] lanes_id;
+  int frame_of_write[CORES];
+
+  for (genvar lane = 0; lane < CORES; lane++) begin : g_lane_drive
+    assign lanes[lane].valid = lanes_valid[lane] && line_valid;
+    assign lanes[lane].soft_bits = lanes_soft[lane];
+    assign lanes[lane].erased = lanes_erased[lane];
+    assign lanes[lane].frame_start = lanes_start[lane];
+    assign lanes[lane].frame_count = lanes_count[lane];
+    assign lanes[lane].locked = lanes_locked[lane];
+    assign lanes[lane].count_valid = lanes_count_valid[lane];
+    assign lanes[lane].core_id = lanes_id[lane];
+    assign lanes[lane].core_id_valid = lanes_id_valid[lane];
+    assign lanes[lane].lock_lost = 1'b0;
+  end
+
+  // MONITOR
+  int dut_resyncs;
+  int dut_overflows;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (resync) dut_resyncs++;
+      if (skew_overflow) dut_overflows++;
+      if (deskewed.valid) begin
+        beat_t beat;
+        beat.frame_start = deskewed.frame_start;
+        beat.discontinuity = deskewed.discontinuity;
+        beat.three_core = deskewed.three_core;
+        beat.erased = deskewed.erased;
+        beat.substituted = deskewed.substituted;
+        beat.soft_bits = deskewed.soft_bits;
+        beat.valid_clock = valid_clock;
+        observed.push_back(beat);
+      end
+    end
+  end
+
+  // COMPARISON
+  int latency;
+  int frames_checked;
+  int beats_checked;
+
+  task automatic compare_all(input bit fixed_timing);
+    int frame_number;
+    frame_number = 0;
+    foreach (expected_frames[index]) begin
+      read_frame_t frame;
+      frame = expected_frames[index];
+      for (int data_clock = 0; data_clock < data_clocks; data_clock++) begin
+        beat_t beat;
+        if (observed.size() == 0) begin
+          // A frame cut short by the end of the scenario
+          if (index == expected_frames.size() - 1) break;
+          fail($sformatf(
+               "frame %0d read at %0d: output ends at data clock %0d",
+               frame_number,
+               frame.read_time,
+               data_clock
+               ));
+          return;
+        end
+        beat = observed.pop_front();
+        beats_checked++;
+        if (beat.frame_start != (data_clock == 0)
+            || beat.discontinuity != (data_clock == 0 && frame.discontinuity)
+            || beat.three_core != frame.three_core) begin
+          fail($sformatf(
+               "frame %0d data clock %0d: start %0b disc %0b three %0b",
+               frame_number,
+               data_clock,
+               beat.frame_start,
+               beat.discontinuity,
+               beat.three_core
+               ));
+        end
+        if (data_clock == 0 && fixed_timing) begin
+          if (latency < 0) latency = beat.valid_clock - frame.read_time;
+          else if (beat.valid_clock - frame.read_time != latency) begin
+            fail($sformatf(
+                 "frame %0d: latency %0d after its read time, earlier %0d",
+                 frame_number,
+                 beat.valid_clock - frame.read_time,
+                 latency
+                 ));
+          end
+        end
+        for (int logical = 0; logical < CORES; logical++) begin
+          run_t run;
+          bit served;
+          soft_t [CORE_BITS-1:0] want;
+          bit want_erased;
+          run = frame.run[logical];
+          served = run != null && data_clock < run.written;
+          want = '0;
+          want_erased = 1'b0;
+          if (served) begin
+            for (int bit_index = 0; bit_index < CORE_BITS; bit_index++) begin
+              want[bit_index] = soft_bit(run.core, run.frame, data_clock, bit_index);
+            end
+            want_erased = erased_clock(run.core, run.frame, data_clock);
+          end
+          if (beat.substituted[logical] != !served || beat.erased[logical] != want_erased
+              || beat.soft_bits[logical] !== want) begin
+            fail($sformatf(
+                 "frame %0d (read %0d) data clock %0d lane %0d: substituted %0b erased %0b, expected served %0b from lane %0d",
+                 frame_number,
+                 frame.read_time,
+                 data_clock,
+                 logical,
+                 beat.substituted[logical],
+                 beat.erased[logical],
+                 served,
+                 run == null ? -1 : run.lane
+                 ));
+          end
+        end
+      end
+      frame_number++;
+      frames_checked++;
+    end
+    if (observed.size() != 0)
+      fail($sformatf("%0d output clocks beyond the model", observed.size()));
+    if (dut_resyncs != model_resyncs) begin
+      fail($sformatf("%0d resynchronizations, model %0d", dut_resyncs, model_resyncs));
+    end
+    if (dut_overflows != model_overflows) begin
+      fail($sformatf("%0d skew overflows, model %0d", dut_overflows, model_overflows));
+    end
+    for (int lane = 0; lane < CORES; lane++) begin
+      bit alarm;
+      alarm = id_valid_before[lane] && id_before[lane] >= $countones(cfg.core_enable);
+      for (int other = 0; other < CORES; other++) begin
+        if (other != lane && id_valid_before[lane] && id_valid_before[other]
+            && id_before[lane] == id_before[other]) begin
+          alarm = 1'b1;
+        end
+      end
+      if (id_alarm[lane] != alarm) fail($sformatf("lane %0d ID alarm %0b", lane, id_alarm[lane]));
+      if (id_valid_before[lane] && int'(core_id[lane]) != id_before[lane]) begin
+        fail($sformatf("lane %0d core ID %0d, expected %0d", lane, core_id[lane], id_before[lane]));
+      end
+    end
+    if (deskew_synced != (model_state == M_RUN)) begin
+      fail($sformatf("synced %0b, model state %s", deskew_synced, model_state.name()));
+    end
+  endtask
+
+  // SCENARIOS
+  task automatic start_scenario(input modulation_e modulation, input logic [CORES-1:0] enable,
+                                input int read_margin, input int lost, input int gaps);
+    rst_n = 1'b0;
+    line_valid = 1'b0;
+    lanes_valid = '0;
+    lanes_locked = '0;
+    lanes_count_valid = '0;
+    lanes_id_valid = '0;
+    cfg.modulation = modulation;
+    cfg.core_enable = enable;
+    cfg.three_core = $countones(enable) == 3;
+    cfg.read_margin = 8'(read_margin);
+    cfg.lost_frames = 8'(lost);
+    cfg.resync_request = 1'b0;
+    frame_clocks = cfg.three_core ? FRAME_3 : FRAME_4;
+    data_clocks = cfg.three_core ? DATA_CLOCKS_3 : DATA_CLOCKS_4;
+    skew_limit = modulation == MOD_16QAM ? 64 : 32;
+    margin = read_margin > MARGIN_MAX ? MARGIN_MAX : (read_margin == 0 ? 1 : read_margin);
+    lost_limit = lost;
+    gap_percent = gaps;
+    count_base = $urandom_range(32'hFFFF);
+    for (int lane = 0; lane < CORES; lane++) begin
+      skew[lane] = 0;
+      source_core[lane] = lane;
+      reported_id[lane] = lane;
+      id_delay[lane] = 0;
+      lock_time[lane] = -1;
+      lane_locked[lane] = 1'b0;
+      count_known[lane] = 1'b0;
+      count_delay[lane] = 0;
+      newest[lane] = null;
+      previous[lane] = null;
+      id_valid_before[lane] = 1'b0;
+      id_before[lane] = 0;
+    end
+    lock_event_time.delete();
+    lock_event_lane.delete();
+    lock_event_level.delete();
+    lock_event_skew.delete();
+    resync_times.delete();
+    expected_frames.delete();
+    observed.delete();
+    model_state = M_HUNT;
+    model_position = 0;
+    model_read_count = 0;
+    model_target = 0;
+    model_window = 0;
+    model_distance = 0;
+    model_countdown = 0;
+    model_first = 1'b0;
+    model_lost = 0;
+    model_pending = 1'b0;
+    model_resync_at = -1;
+    model_overflow_state = '0;
+    model_resyncs = 0;
+    model_overflows = 0;
+    dut_resyncs = 0;
+    dut_overflows = 0;
+    valid_clock = 0;
+    latency = -1;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Lock event; the skew takes effect with it
+  task automatic at(input int time_value, input int lane, input bit level, input int new_skew);
+    int index;
+    index = 0;
+    while (index < lock_event_time.size() && lock_event_time[index] <= time_value) index++;
+    lock_event_time.insert(index, time_value);
+    lock_event_lane.insert(index, lane);
+    lock_event_level.insert(index, level);
+    lock_event_skew.insert(index, new_skew);
+  endtask
+
+  task automatic run_clocks(input int valid_clocks);
+    int target;
+    target = valid_clock + valid_clocks;
+    while (valid_clock < target) begin
+      if ($urandom_range(99) < gap_percent) begin
+        line_valid = 1'b0;
+        cfg.resync_request = 1'b0;
+      end else begin
+        line_valid = 1'b1;
+        valid_clock++;
+        drive_valid_clock();
+      end
+      @(negedge clk);
+    end
+    line_valid = 1'b0;
+    cfg.resync_request = 1'b0;
+    repeat (12) @(negedge clk);
+  endtask
+
+  task automatic finish_scenario(input string name, input bit fixed_timing);
+    int errors_before;
+    errors_before = errors;
+    compare_all(fixed_timing);
+    $display("%s %s: %0d frames, %0d resyncs, %0d overflows",
+             errors == errors_before ? "ok  " : "FAIL", name, expected_frames.size(),
+             model_resyncs, model_overflows);
+  endtask
+
+  // Locks every enabled lane at its own time, with one skew
+  task automatic lock_all(input int first_time, input int spread);
+    for (int lane = 0; lane < CORES; lane++) begin
+      at(first_time + $urandom_range(spread), lane, 1'b1, skew[lane]);
+    end
+  endtask
+
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    frames_checked = 0;
+    beats_checked = 0;
+
+    // Zero skew, all lanes lock together
+    start_scenario(MOD_QPSK, 4'b1111, 4, 4, 0);
+    lock_all(FRAME_OFFSET - 300, 0);
+    run_clocks(FRAME_OFFSET + 20 * FRAME_4);
+    finish_scenario("zero skew", 1'b1);
+
+    // Random skews within the limit, random lock order, both modulations
+    for (int trial = 0; trial < 6; trial++) begin
+      modulation_e modulation;
+      modulation = trial % 2 ? MOD_16QAM : MOD_QPSK;
+      start_scenario(modulation, 4'b1111, $urandom_range(12), 4, 0);
+      for (int lane = 0; lane < CORES; lane++) skew[lane] = $urandom_range(skew_limit);
+      lock_all(FRAME_OFFSET - 200, 3 * FRAME_4);
+      run_clocks(FRAME_OFFSET + 24 * FRAME_4);
+      finish_scenario($sformatf("skews within the limit, trial %0d", trial), 1'b1);
+    end
+
+    // Skews beyond the limit
+    for (int trial = 0; trial < 4; trial++) begin
+      start_scenario(trial % 2 ? MOD_16QAM : MOD_QPSK, 4'b1111, 4, 4, 0);
+      for (int lane = 0; lane < CORES; lane++) skew[lane] = $urandom_range(skew_limit);
+      skew[trial] = skew_limit + 5 + $urandom_range(30);
+      lock_all(FRAME_OFFSET - 200, 2 * FRAME_4);
+      run_clocks(FRAME_OFFSET + 20 * FRAME_4);
+      finish_scenario($sformatf("one lane beyond the limit, trial %0d", trial), 1'b1);
+    end
+
+    // Lagging lane locks a frame late at the limit
+    start_scenario(MOD_QPSK, 4'b1111, 4, 4, 0);
+    skew = '{0, 3, 7, 32};
+    at(FRAME_OFFSET - 100, 0, 1'b1, 0);
+    at(FRAME_OFFSET - 100, 1, 1'b1, 3);
+    at(FRAME_OFFSET - 100, 2, 1'b1, 7);
+    at(FRAME_OFFSET + 2 * FRAME_4, 3, 1'b1, 32);
+    run_clocks(FRAME_OFFSET + 16 * FRAME_4);
+    finish_scenario("late lock at the limit", 1'b1);
+
+    // Slip of the latest lane at the limit, rejoin at the old skew, then at an earlier one
+    start_scenario(MOD_16QAM, 4'b1111, 6, 4, 0);
+    skew = '{64, 10, 0, 30};
+    lock_all(FRAME_OFFSET - 100, 0);
+    at(FRAME_OFFSET + 6 * FRAME_4 + 40, 0, 1'b0, 64);
+    at(FRAME_OFFSET + 9 * FRAME_4 + 17, 0, 1'b1, 64);
+    at(FRAME_OFFSET + 14 * FRAME_4 + 60, 0, 1'b0, 64);
+    at(FRAME_OFFSET + 16 * FRAME_4 + 3, 0, 1'b1, 20);
+    run_clocks(FRAME_OFFSET + 24 * FRAME_4);
+    finish_scenario("slip and rejoin", 1'b1);
+
+    // Swapped cores, then a duplicate ID
+    start_scenario(MOD_QPSK, 4'b1111, 4, 4, 0);
+    source_core = '{2, 0, 3, 1};
+    reported_id = '{2, 0, 3, 1};
+    id_delay = '{30, 200, 10, 400};
+    count_delay = '{0, 2 * FRAME_4, 0, 40};
+    skew = '{5, 0, 12, 20};
+    lock_all(FRAME_OFFSET - 100, 50);
+    run_clocks(FRAME_OFFSET + 12 * FRAME_4);
+    reported_id[2] = 0;
+    run_clocks(6 * FRAME_4);
+    reported_id[2] = 3;
+    run_clocks(6 * FRAME_4);
+    finish_scenario("swapped and duplicate IDs", 1'b1);
+
+    // A lane whose ID is not accepted yet repeats another lane's ID
+    start_scenario(MOD_QPSK, 4'b1111, 4, 4, 0);
+    reported_id = '{0, 1, 2, 0};
+    id_delay = '{0, 0, 0, 100_000};
+    skew = '{1, 2, 3, 4};
+    lock_all(FRAME_OFFSET - 100, 0);
+    run_clocks(FRAME_OFFSET + 8 * FRAME_4);
+    finish_scenario("ID not yet accepted", 1'b1);
+
+    // All lanes lost, then relock at other skews
+    start_scenario(MOD_QPSK, 4'b1111, 4, 3, 0);
+    skew = '{0, 8, 16, 24};
+    lock_all(FRAME_OFFSET - 100, 0);
+    for (int lane = 0; lane < CORES; lane++) begin
+      at(FRAME_OFFSET + 5 * FRAME_4 + 11 * lane, lane, 1'b0, 0);
+      at(FRAME_OFFSET + 14 * FRAME_4 + 50, lane, 1'b1, 20 - 5 * lane);
+    end
+    run_clocks(FRAME_OFFSET + 24 * FRAME_4);
+    finish_scenario("all lanes lost", 1'b1);
+
+    // Software resynchronization requests
+    start_scenario(MOD_QPSK, 4'b1111, 4, 4, 0);
+    skew = '{3, 1, 4, 1};
+    lock_all(FRAME_OFFSET - 100, 0);
+    resync_times = '{FRAME_OFFSET + 6 * FRAME_4 + 40, FRAME_OFFSET + 12 * FRAME_4 + 50};
+    run_clocks(FRAME_OFFSET + 20 * FRAME_4);
+    finish_scenario("resync requests", 1'b1);
+
+    // The latest lane relocks much earlier, so the lag rule restores latency
+    start_scenario(MOD_16QAM, 4'b1111, 4, 4, 0);
+    skew = '{60, 40, 35, 50};
+    lock_all(FRAME_OFFSET - 100, 0);
+    at(FRAME_OFFSET + 5 * FRAME_4 + 30, 0, 1'b0, 60);
+    at(FRAME_OFFSET + 7 * FRAME_4 + 30, 0, 1'b1, 38);
+    run_clocks(FRAME_OFFSET + 16 * FRAME_4);
+    finish_scenario("latency-bound resync", 1'b1);
+
+    // Three cores, physical core 2 disabled
+    start_scenario(MOD_QPSK, 4'b1011, 4, 4, 0);
+    source_core = '{1, 2, 3, 0};
+    reported_id = '{1, 2, 3, 0};
+    skew = '{9, 0, 0, 25};
+    lock_all(FRAME_OFFSET - 100, FRAME_3);
+    run_clocks(FRAME_OFFSET + 16 * FRAME_3);
+    finish_scenario("three cores", 1'b1);
+
+    // Gaps in the line, random skews and a slip
+    for (int trial = 0; trial < 3; trial++) begin
+      start_scenario(trial == 1 ? MOD_16QAM : MOD_QPSK, 4'b1111, $urandom_range(8), 4, 20);
+      for (int lane = 0; lane < CORES; lane++) skew[lane] = $urandom_range(skew_limit);
+      lock_all(FRAME_OFFSET - 200, FRAME_4);
+      at(FRAME_OFFSET + 8 * FRAME_4 + 7, 1, 1'b0, skew[1]);
+      at(FRAME_OFFSET + 11 * FRAME_4 + 7, 1, 1'b1, $urandom_range(skew_limit));
+      run_clocks(FRAME_OFFSET + 20 * FRAME_4);
+      finish_scenario($sformatf("line gaps, trial %0d", trial), 1'b0);
+    end
+
+    // Reset in mid-traffic, then a clean run
+    start_scenario(MOD_QPSK, 4'b1111, 4, 4, 0);
+    skew = '{2, 9, 4, 0};
+    lock_all(FRAME_OFFSET - 100, 0);
+    run_clocks(FRAME_OFFSET + 5 * FRAME_4 + 33);
+    observed.delete();
+    expected_frames.delete();
+    start_scenario(MOD_QPSK, 4'b1111, 4, 4, 0);
+    skew = '{2, 9, 4, 0};
+    lock_all(FRAME_OFFSET - 100, 0);
+    run_clocks(FRAME_OFFSET + 10 * FRAME_4);
+    finish_scenario("after a reset in traffic", 1'b1);
+
+    if (frames_checked < 150) fail($sformatf("only %0d frames checked", frames_checked));
+    if (errors == 0) begin
+      $display("PASS cfec_deskew_tb N=%0d: %0d frames, %0d clocks checked, latency %0d", N,
+               frames_checked, beats_checked, latency);
+    end else begin
+      $fatal(1, "FAIL cfec_deskew_tb N=%0d: %0d errors", N, errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,285 @@
+// Unit testbench of the cross-core interleaver against a stream model of the map.
+module cfec_interleaver_tb;
+  import cfec_pkg::*;
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam int FRAMES = 40;
+  localparam int WATCHDOG_CYCLES = 200_000;
+  localparam int FRAME_ROWS = BLOCKS_PER_FRAME * N;
+  localparam int STREAM_BITS = DATA_CLOCKS_3 * TRIB_BITS;
+
+  typedef struct {
+    soft_t [ROWS_PER_WRITE-1:0][N-1:0] rows;
+    int write_index;
+    bit block_start;
+    bit frame_start;
+    bit erased;
+    bit discontinuity;
+  } write_t;
+
+  logic clk;
+  logic rst_n;
+  int   errors;
+  int   checks;
+  int   cycle;
+
+  cfec_cfg_if cfg ();
+  cfec_deskew_if deskewed ();
+  cfec_fill_if fill ();
+
+  cfec_interleaver u_dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg.unit),
+      .in   (deskewed.sink),
+      .fill (fill.source)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1.25ns clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no end after %0d cycles", cycle);
+    end
+  end
+
+  // REFERENCE MODEL
+  // The map is rebuilt from the per-tributary bit streams of each frame, the
+  // way the specification states it, one write at a time.
+  soft_t stream_bits[TRIBS][STREAM_BITS];
+  bit stream_erased[TRIBS][STREAM_BITS];
+  int stream_length;
+  write_t expected[$];
+  write_t observed[$];
+
+  task automatic capture_clock(input soft_t [CORES-1:0][CORE_BITS-1:0] word,
+                               input logic [CORES-1:0] erased);
+    for (int lane = 0; lane < CORES; lane++) begin
+      for (int polarization = 0; polarization < POLS; polarization++) begin
+        for (int bit_index = 0; bit_index < TRIB_BITS; bit_index++) begin
+          stream_bits[lane*POLS+polarization][stream_length+bit_index] =
+              word[lane][polarization*TRIB_BITS+bit_index];
+          stream_erased[lane*POLS+polarization][stream_length+bit_index] = erased[lane];
+        end
+      end
+    end
+    stream_length += TRIB_BITS;
+  endtask
+
+  task automatic build_frame(input bit three_core, input bit discontinuity);
+    int tributaries;
+    int pointer[TRIBS];
+    tributaries = three_core ? 6 : 8;
+    pointer = '{default: 0};
+    for (int first = 0; first < FRAME_ROWS; first += ROWS_PER_WRITE) begin
+      write_t write;
+      write.rows   = '0;
+      write.erased = 1'b0;
+      for (int tributary = 0; tributary < tributaries; tributary++) begin
+        int listed_row[$];
+        int listed_segment[$];
+        int count;
+        listed_row.delete();
+        listed_segment.delete();
+        for (int row = first; row < first + ROWS_PER_WRITE; row++) begin
+          for (int segment = 0; segment < SEGMENTS; segment++) begin
+            if ((row + segment) % tributaries == tributary) begin
+              listed_row.push_back(row - first);
+              listed_segment.push_back(segment);
+            end
+          end
+        end
+        count = listed_row.size();
+        for (int i = 0; i < count * SEG_BITS; i++) begin
+          write.rows[listed_row[i%count]][listed_segment[i%count]*SEG_BITS+i/count] =
+              stream_bits[tributary][pointer[tributary]+i];
+          if (stream_erased[tributary][pointer[tributary]+i]) write.erased = 1'b1;
+        end
+        pointer[tributary] += count * SEG_BITS;
+      end
+      write.write_index   = (first / ROWS_PER_WRITE) % WRITES_PER_BLOCK;
+      write.block_start   = write.write_index == 0;
+      write.frame_start   = first == 0;
+      write.discontinuity = first == 0 && discontinuity;
+      expected.push_back(write);
+    end
+    for (int tributary = 0; tributary < tributaries; tributary++) begin
+      if (pointer[tributary] != stream_length) begin
+        $display("ERROR: reference: tributary %0d used %0d of %0d bits", tributary,
+                 pointer[tributary], stream_length);
+        errors++;
+      end
+    end
+  endtask
+
+  // MONITOR
+  // Outputs are sampled and inputs driven at the falling edge, away from the
+  // flops, so no process order of the simulator matters
+  always @(negedge clk) begin
+    if (rst_n && fill.valid) begin
+      write_t write;
+      write.rows = fill.rows;
+      write.write_index = int'(fill.write_index);
+      write.block_start = fill.block_start;
+      write.frame_start = fill.frame_start;
+      write.erased = fill.erased;
+      write.discontinuity = fill.discontinuity;
+      observed.push_back(write);
+    end
+  end
+
+  task automatic compare_writes();
+    while (expected.size() > 0 && observed.size() > 0) begin
+      write_t want;
+      write_t got;
+      want = expected.pop_front();
+      got  = observed.pop_front();
+      checks++;
+      if (got.rows !== want.rows) begin
+        for (int row = 0; row < ROWS_PER_WRITE; row++) begin
+          for (int column = 0; column < N; column++) begin
+            if (got.rows[row][column] !== want.rows[row][column] && errors < 20) begin
+              $display("ERROR: check %0d write %0d row %0d column %0d: got %0d, expected %0d",
+                       checks, want.write_index, row, column, got.rows[row][column],
+                       want.rows[row][column]);
+              errors++;
+            end
+          end
+        end
+        errors++;
+      end
+      if (got.write_index != want.write_index || got.block_start != want.block_start
+          || got.frame_start != want.frame_start || got.erased != want.erased
+          || got.discontinuity != want.discontinuity) begin
+        $display(
+            "ERROR: write %0d marks: got index %0d block %0b frame %0b erased %0b disc %0b, expected erased %0b disc %0b",
+            want.write_index, got.write_index, got.block_start, got.frame_start, got.erased,
+            got.discontinuity, want.erased, want.discontinuity);
+        errors++;
+      end
+    end
+  endtask
+
+  // DRIVER
+  task automatic idle_clock();
+    deskewed.valid <= 1'b0;
+    deskewed.frame_start <= 1'b0;
+    deskewed.discontinuity <= 1'b0;
+    deskewed.soft_bits <= 'x;
+    @(negedge clk);
+  endtask
+
+  task automatic drive_clock(input bit frame_start, input bit discontinuity, input bit three_core,
+                             input int erase_percent, input bit capture);
+    soft_t [CORES-1:0][CORE_BITS-1:0] word;
+    logic [CORES-1:0] erased;
+    logic [CORES-1:0] substituted;
+    for (int lane = 0; lane < CORES; lane++) begin
+      for (int bit_index = 0; bit_index < CORE_BITS; bit_index++) begin
+        word[lane][bit_index] = soft_t'($urandom);
+      end
+      erased[lane] = $urandom_range(99) < erase_percent;
+      substituted[lane] = $urandom_range(99) < erase_percent;
+    end
+    deskewed.valid <= 1'b1;
+    deskewed.soft_bits <= word;
+    deskewed.erased <= erased;
+    deskewed.substituted <= substituted;
+    deskewed.frame_start <= frame_start;
+    deskewed.discontinuity <= discontinuity;
+    deskewed.three_core <= three_core;
+    if (capture) capture_clock(word, erased | substituted);
+    @(negedge clk);
+  endtask
+
+  // Drives one frame, or its first clocks when cut is not negative
+  task automatic drive_frame(input bit three_core, input int gap_percent, input int cut);
+    int clocks;
+    bit discontinuity;
+    int erase_percent;
+    clocks = three_core ? DATA_CLOCKS_3 : DATA_CLOCKS_4;
+    discontinuity = $urandom_range(3) == 0;
+    erase_percent = $urandom_range(3) == 0 ? 0 : $urandom_range(4);
+    stream_length = 0;
+    for (int data_clock = 0; data_clock < clocks; data_clock++) begin
+      if (cut >= 0 && data_clock == cut) return;
+      while ($urandom_range(99) < gap_percent) idle_clock();
+      drive_clock(data_clock == 0, discontinuity, three_core, erase_percent, 1'b1);
+    end
+    build_frame(three_core, discontinuity);
+    repeat (OH_CLOCKS) idle_clock();
+  endtask
+
+  // SEQUENCE
+  initial begin
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    cfg.modulation = MOD_QPSK;
+    cfg.core_enable = '1;
+    cfg.three_core = 1'b0;
+    cfg.resync_request = 1'b0;
+    cfg.apply_pending = 1'b0;
+    cfg.apply_load = 1'b0;
+    deskewed.erased = '0;
+    deskewed.substituted = '0;
+    deskewed.three_core = 1'b0;
+    rst_n = 1'b0;
+    @(negedge clk);
+    idle_clock();
+    repeat (3) idle_clock();
+    rst_n <= 1'b1;
+    idle_clock();
+
+    // Four cores, then three, then mixed with gaps
+    repeat (4) drive_frame(1'b0, 0, -1);
+    repeat (4) drive_frame(1'b1, 0, -1);
+    for (int frame = 0; frame < FRAMES; frame++) begin
+      drive_frame(1'($urandom_range(1)), $urandom_range(30), -1);
+      compare_writes();
+    end
+
+    // Reset in mid-frame, then the tail of a frame that must be ignored
+    repeat (6) idle_clock();
+    compare_writes();
+    drive_frame(1'b1, 10, 37);
+    rst_n <= 1'b0;
+    idle_clock();
+    idle_clock();
+    observed.delete();
+    rst_n <= 1'b1;
+    for (int data_clock = 0; data_clock < 9; data_clock++) drive_clock(1'b0, 1'b0, 1'b0, 0, 1'b0);
+    repeat (4) idle_clock();
+    if (observed.size() != 0) begin
+      $display("ERROR: %0d writes after reset without a frame start", observed.size());
+      errors++;
+      observed.delete();
+    end
+    drive_frame(1'b0, 5, -1);
+    drive_frame(1'b1, 5, -1);
+    drive_frame(1'b0, 0, -1);
+
+    repeat (8) idle_clock();
+    compare_writes();
+    if (expected.size() != 0 || observed.size() != 0) begin
+      $display("ERROR: %0d expected and %0d observed writes left over", expected.size(),
+               observed.size());
+      errors++;
+    end
+    if (checks < (FRAMES + 8) * BLOCKS_PER_FRAME * WRITES_PER_BLOCK) begin
+      $display("ERROR: only %0d writes checked", checks);
+      errors++;
+    end
+    if (errors == 0) begin
+      $display("PASS cfec_interleaver_tb N=%0d: %0d writes checked", N, checks);
+    end else begin
+      $fatal(1, "FAIL cfec_interleaver_tb N=%0d: %0d errors in %0d writes", N, errors, checks);
+    end
+    $finish;
+  end
+
+endmodule

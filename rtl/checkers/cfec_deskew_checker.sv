@@ -1,0 +1,111 @@
+// Assertions bound into the deskew read side and its output.
+module cfec_deskew_checker
+  import cfec_pkg::*;
+#(
+    parameter int WRITTEN_W = 8
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            tick,
+    input logic                            reading,
+    input logic                            start_frame,      // a decision starts a read
+    input logic [      7:0]                read_index,
+    input logic [      7:0]                frame_data,
+    input logic [CORES-1:0]                read_enable,
+    input logic [CORES-1:0][WRITTEN_W-1:0] read_written,
+    input logic                            synced,
+    input logic                            skew_overflow,
+    input logic                            resync,
+    input logic                            frame_boundary,
+    input logic                            out_valid,
+    input logic                            out_frame_start,
+    input logic                            out_three_core
+);
+
+  // Values sampled at the first edge predate any reset, so checks start one
+  // clock later.
+  logic started = 1'b0;
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  // STATUS
+  a_status_known :
+  assert property (@(posedge clk) started && rst_n |-> !$isunknown(
+      {synced, skew_overflow, resync, frame_boundary, out_valid, reading}
+  ))
+  else $error("deskew status is unknown");
+
+  a_boundary_on_valid_clock :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_boundary |-> tick)
+  else $error("frame boundary outside a valid clock");
+
+  // READS
+  // A frame starts only after the one before it has been read completely
+  a_one_frame_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) started && start_frame |-> !reading)
+  else $error("a frame read started while another was being read");
+
+  a_read_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) started && reading |-> read_index < frame_data)
+  else $error("read index %0d past %0d data clocks", read_index, frame_data);
+
+  for (genvar lane = 0; lane < CORES; lane++) begin : g_lane
+    a_read_written_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        started && read_enable[lane] |-> tick && reading
+        && {1'b0, read_index} < (WRITTEN_W + 1)'(read_written[lane]))
+    else $error("lane %0d read of data clock %0d that it never wrote", lane, read_index);
+  end
+
+  // OUTPUT FRAMES
+  // Every frame leaves whole, with the data clocks of its own layout
+  logic [7:0] beats;
+  logic in_frame;
+  logic frame_three_core;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beats <= '0;
+      in_frame <= 1'b0;
+      frame_three_core <= 1'b0;
+    end else if (out_valid) begin
+      in_frame <= 1'b1;
+      beats <= out_frame_start ? 8'd1 : beats + 1'b1;
+      if (out_frame_start) frame_three_core <= out_three_core;
+    end
+  end
+
+  a_whole_frames :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && out_valid && out_frame_start && in_frame |->
+      int'(beats) == (frame_three_core ? DATA_CLOCKS_3 : DATA_CLOCKS_4))
+  else $error("output frame of %0d data clocks", beats);
+
+  a_no_beat_past_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && out_valid && !out_frame_start |->
+      in_frame && int'(beats) < (frame_three_core ? DATA_CLOCKS_3 : DATA_CLOCKS_4))
+  else $error("output data clock outside a frame");
+
+endmodule
+
+bind cfec_deskew cfec_deskew_checker u_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .tick           (tick),
+    .reading        (u_read.reading),
+    .start_frame    (u_read.tick && u_read.s3_valid && !u_read.resync_now),
+    .read_index     (8'(u_read.read_index)),
+    .frame_data     (8'(u_read.frame_data)),
+    .read_enable    (read_enable),
+    .read_written   (u_read.read_written),
+    .synced         (deskew_synced),
+    .skew_overflow  (skew_overflow),
+    .resync         (resync),
+    .frame_boundary (frame_boundary),
+    .out_valid      (out.valid),
+    .out_frame_start(out.frame_start),
+    .out_three_core (out.three_core)
+);

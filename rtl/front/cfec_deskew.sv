@@ -1,0 +1,219 @@
+// Deskew and lane reorder of the four aligned cores.
+module cfec_deskew
+  import cfec_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic line_valid, // valid input clock, aligned with the lane outputs
+
+    cfec_cfg_if.unit cfg,
+    cfec_lane_if.sink lanes[CORES],
+    cfec_deskew_if.source out,
+
+    output logic                  deskew_synced,
+    output logic                  skew_overflow,  // pulse
+    output logic                  resync,         // pulse
+    output logic [CORES-1:0]      id_alarm,
+    output logic [CORES-1:0][1:0] core_id,        // accepted ID per physical core
+    output logic                  frame_boundary  // pulse, read side between frames
+);
+
+  localparam int BUFFER_CLOCKS = 128;
+  localparam int ADDRESS_W = $clog2(BUFFER_CLOCKS);
+  localparam int WORD_W = CORE_BITS * SOFT_W + 1;
+  localparam int AGE_W = 9;
+  localparam int WRITTEN_W = 8;
+
+  logic tick;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tick <= 1'b0;
+    end else begin
+      tick <= line_valid;
+    end
+  end
+
+  // WRITE SIDES
+  logic [CORES-1:0] read_enable;
+  logic [CORES-1:0][ADDRESS_W-1:0] read_address;
+  logic [CORES-1:0][WORD_W-1:0] read_data;
+  logic [CORES-1:0] locked;
+  logic [CORES-1:0] core_id_valid;
+  logic [CORES-1:0] start_write;
+  logic [CORES-1:0] data_write;
+  logic [CORES-1:0][15:0] start_count;
+  logic [CORES-1:0] newest_valid;
+  logic [CORES-1:0] newest_open;
+  logic [CORES-1:0][15:0] newest_count;
+  logic [CORES-1:0][ADDRESS_W-1:0] newest_address;
+  logic [CORES-1:0][AGE_W-1:0] newest_age;
+  logic [CORES-1:0][WRITTEN_W-1:0] newest_written;
+  logic [CORES-1:0] previous_valid;
+  logic [CORES-1:0][15:0] previous_count;
+  logic [CORES-1:0][ADDRESS_W-1:0] previous_address;
+  logic [CORES-1:0][AGE_W-1:0] previous_age;
+  logic [CORES-1:0][WRITTEN_W-1:0] previous_written;
+
+  for (genvar physical = 0; physical < CORES; physical++) begin : g_lane
+    cfec_deskew_lane #(
+        .BUFFER_CLOCKS(BUFFER_CLOCKS)
+    ) u_lane (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .enable          (cfg.core_enable[physical]),
+        .tick            (tick),
+        .lane            (lanes[physical]),
+        .read_enable     (read_enable[physical]),
+        .read_address    (read_address[physical]),
+        .read_data       (read_data[physical]),
+        .locked          (locked[physical]),
+        .core_id_valid   (core_id_valid[physical]),
+        .core_id         (core_id[physical]),
+        .start_write     (start_write[physical]),
+        .data_write      (data_write[physical]),
+        .start_count     (start_count[physical]),
+        .newest_valid    (newest_valid[physical]),
+        .newest_open     (newest_open[physical]),
+        .newest_count    (newest_count[physical]),
+        .newest_address  (newest_address[physical]),
+        .newest_age      (newest_age[physical]),
+        .newest_written  (newest_written[physical]),
+        .previous_valid  (previous_valid[physical]),
+        .previous_count  (previous_count[physical]),
+        .previous_address(previous_address[physical]),
+        .previous_age    (previous_age[physical]),
+        .previous_written(previous_written[physical])
+    );
+  end
+
+  // CORE-ID MAP
+  logic [CORES-1:0] physical_mapped;
+  logic [CORES-1:0] logical_mapped;
+  logic [CORES-1:0][1:0] logical_source;
+
+  cfec_deskew_remap u_remap (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .core_enable    (cfg.core_enable),
+      .core_id_valid  (core_id_valid),
+      .core_id        (core_id),
+      .id_alarm       (id_alarm),
+      .physical_mapped(physical_mapped),
+      .logical_mapped (logical_mapped),
+      .logical_source (logical_source)
+  );
+
+  // READ SIDE
+  logic read_valid;
+  logic read_frame_start;
+  logic read_discontinuity;
+  logic read_three_core;
+  logic [CORES-1:0] read_lane_served;
+  logic [CORES-1:0][1:0] read_lane_source;
+
+  cfec_deskew_read #(
+      .BUFFER_CLOCKS(BUFFER_CLOCKS)
+  ) u_read (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tick              (tick),
+      .modulation        (cfg.modulation),
+      .three_core        (cfg.three_core),
+      .core_enable       (cfg.core_enable),
+      .read_margin       (cfg.read_margin),
+      .lost_frames       (cfg.lost_frames),
+      .resync_request    (cfg.resync_request),
+      .locked            (locked),
+      .start_write       (start_write),
+      .data_write        (data_write),
+      .start_count       (start_count),
+      .newest_valid      (newest_valid),
+      .newest_open       (newest_open),
+      .newest_count      (newest_count),
+      .newest_address    (newest_address),
+      .newest_age        (newest_age),
+      .newest_written    (newest_written),
+      .previous_valid    (previous_valid),
+      .previous_count    (previous_count),
+      .previous_address  (previous_address),
+      .previous_age      (previous_age),
+      .previous_written  (previous_written),
+      .physical_mapped   (physical_mapped),
+      .logical_mapped    (logical_mapped),
+      .logical_source    (logical_source),
+      .read_enable       (read_enable),
+      .read_address      (read_address),
+      .read_valid        (read_valid),
+      .read_frame_start  (read_frame_start),
+      .read_discontinuity(read_discontinuity),
+      .read_three_core   (read_three_core),
+      .read_lane_served  (read_lane_served),
+      .read_lane_source  (read_lane_source),
+      .synced            (deskew_synced),
+      .skew_overflow     (skew_overflow),
+      .resync            (resync),
+      .frame_boundary    (frame_boundary)
+  );
+
+  // OUTPUT
+  // The buffer word arrives one clock after its read, so the lane choice
+  // travels one register behind it
+  logic data_valid;
+  logic data_frame_start;
+  logic data_discontinuity;
+  logic data_three_core;
+  logic [CORES-1:0] data_served;
+  logic [CORES-1:0][1:0] data_source;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      data_valid <= 1'b0;
+      data_frame_start <= 1'b0;
+      data_discontinuity <= 1'b0;
+      data_three_core <= 1'b0;
+      data_served <= '0;
+      data_source <= '0;
+    end else begin
+      data_valid <= read_valid;
+      if (read_valid) begin
+        data_frame_start <= read_frame_start;
+        data_discontinuity <= read_frame_start && read_discontinuity;
+        data_three_core <= read_three_core;
+        data_served <= read_lane_served;
+        data_source <= read_lane_source;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out.valid <= 1'b0;
+      out.frame_start <= 1'b0;
+      out.discontinuity <= 1'b0;
+      out.three_core <= 1'b0;
+      out.erased <= '0;
+      out.substituted <= '0;
+    end else begin
+      out.valid <= data_valid;
+      if (data_valid) begin
+        out.frame_start <= data_frame_start;
+        out.discontinuity <= data_discontinuity;
+        out.three_core <= data_three_core;
+        for (int lane = 0; lane < CORES; lane++) begin
+          out.erased[lane] <= data_served[lane] && read_data[data_source[lane]][WORD_W-1];
+          out.substituted[lane] <= !data_served[lane];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_valid) begin
+      for (int lane = 0; lane < CORES; lane++) begin
+        out.soft_bits[lane] <= data_served[lane] ? read_data[data_source[lane]][WORD_W-2:0] : '0;
+      end
+    end
+  end
+
+endmodule

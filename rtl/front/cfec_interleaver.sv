@@ -1,0 +1,267 @@
+// Cross-core interleaver that turns deskewed data clocks into row writes.
+module cfec_interleaver
+  import cfec_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+          cfec_cfg_if.unit    cfg,
+          cfec_deskew_if.sink in,
+          cfec_fill_if.source fill
+);
+
+  // GEOMETRY
+  localparam int WRITES_PER_FRAME = BLOCKS_PER_FRAME * WRITES_PER_BLOCK;
+  localparam int WRITE_W = $clog2(WRITES_PER_FRAME);
+  localparam int DATA_CLOCK_W = $clog2(DATA_CLOCKS_3);
+  localparam int GEARBOX_CLOCKS = 4;  // three-core clock words per gearbox cycle, data_clock[1:0]
+  localparam int GEARBOX_WRITES = 3;  // row writes per gearbox cycle
+  localparam int FOUR_PHASES = ROWS_PER_WRITE >= SEGMENTS ? 1 : SEGMENTS / ROWS_PER_WRITE;
+  localparam int TERMS = FOUR_PHASES + GEARBOX_WRITES;
+  localparam int WORD_SOURCES = CORES * CORE_BITS;
+  localparam int SOURCES = 2 * WORD_SOURCES;
+
+  // SOURCE TABLES
+  // A source is word * WORD_SOURCES + lane * CORE_BITS + bit, where word 0 is
+  // the newest captured clock word and word 1 the one before.
+  function automatic int four_core_source(input int phase, input int row, input int column);
+    int segment;
+    int offset;
+    int tributary;
+    segment = column / SEG_BITS;
+    offset = column % SEG_BITS;
+    tributary = ((phase * ROWS_PER_WRITE + row) % SEGMENTS + segment) % TRIBS;
+    return (tributary / POLS) * CORE_BITS + (tributary % POLS) * TRIB_BITS
+        + offset * ROWS_PER_WRITE + row;
+  endfunction
+
+  function automatic int three_core_tributary(input int phase, input int row, input int segment);
+    return ((phase * ROWS_PER_WRITE + row) % 6 + segment) % 6;
+  endfunction
+
+  // Segments of a tributary in one write, listed by row then segment
+  function automatic int segments_before(input int phase, input int tributary, input int row,
+                                         input int segment);
+    int count;
+    count = 0;
+    for (int listed_row = 0; listed_row < ROWS_PER_WRITE; listed_row++) begin
+      for (int listed_segment = 0; listed_segment < SEGMENTS; listed_segment++) begin
+        if ((listed_row < row || (listed_row == row && listed_segment < segment))
+            && three_core_tributary(
+                phase, listed_row, listed_segment
+            ) == tributary) begin
+          count++;
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int segments_in_write(input int phase, input int tributary);
+    return segments_before(phase, tributary, ROWS_PER_WRITE, 0);
+  endfunction
+
+  // Stream position of the first bit a write takes, within the gearbox cycle
+  function automatic int cycle_offset(input int phase, input int tributary);
+    int bits;
+    bits = 0;
+    for (int earlier = 0; earlier < phase; earlier++) begin
+      bits += segments_in_write(earlier, tributary) * SEG_BITS;
+    end
+    return bits;
+  endfunction
+
+  function automatic int three_core_source(input int phase, input int row, input int column);
+    int segment;
+    int tributary;
+    int position;
+    int word;
+    segment = column / SEG_BITS;
+    tributary = three_core_tributary(phase, row, segment);
+    position = cycle_offset(phase, tributary) + (column % SEG_BITS) *
+        segments_in_write(phase, tributary) + segments_before(phase, tributary, row, segment);
+    word = position / TRIB_BITS == phase + 1 ? 0 : 1;
+    return word * WORD_SOURCES + (tributary / POLS) * CORE_BITS
+        + (tributary % POLS) * TRIB_BITS + position % TRIB_BITS;
+  endfunction
+
+  // A write of the gearbox reads only the clock word captured last and the one
+  // before, so two registers per lane hold the whole cycle
+  function automatic bit gearbox_fits();
+    for (int tributary = 0; tributary < 6; tributary++) begin
+      if (cycle_offset(GEARBOX_WRITES, tributary) != GEARBOX_CLOCKS * TRIB_BITS) return 1'b0;
+      for (int phase = 0; phase < GEARBOX_WRITES; phase++) begin
+        if (cycle_offset(
+                phase, tributary
+            ) < phase * TRIB_BITS || cycle_offset(
+                phase + 1, tributary
+            ) > (phase + 2) * TRIB_BITS) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Which of the two clock words of a lane a gearbox write touches
+  function automatic bit three_core_touches(input int phase, input int core, input int word);
+    int first;
+    int last;
+    int wanted;
+    wanted = word == 0 ? phase + 1 : phase;
+    for (int polarization = 0; polarization < POLS; polarization++) begin
+      first = cycle_offset(phase, core * POLS + polarization);
+      last  = cycle_offset(phase + 1, core * POLS + polarization) - 1;
+      if (first / TRIB_BITS <= wanted && last / TRIB_BITS >= wanted) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  if (!gearbox_fits()) begin : g_bad_gearbox
+    $error("cfec_interleaver: the three-core gearbox does not fit two clock words at N = %0d", N);
+  end
+
+  // CAPTURE
+  soft_t [1:0][CORES-1:0][CORE_BITS-1:0] words;
+  logic [1:0][CORES-1:0] word_erased;
+  logic three_core_frame;
+  logic discontinuity_frame;
+  logic in_frame;
+  logic [DATA_CLOCK_W-1:0] data_clock;
+  logic [DATA_CLOCK_W-1:0] data_clock_next;
+  logic [WRITE_W-1:0] write_count;
+  logic three_core_next;
+  logic write_now;
+  logic write_pending;
+  logic [TERMS-1:0] write_select;
+  logic [WRITE_W-1:0] write_number;
+  logic write_discontinuity;
+  logic write_three_core;
+
+  assign data_clock_next = in.frame_start ? '0 : data_clock + 1'b1;
+  assign three_core_next = in.frame_start ? in.three_core : three_core_frame;
+  assign write_now = in.valid && (in.frame_start || in_frame)
+      && (!three_core_next || data_clock_next[1:0] != 2'd0)
+      && (in.frame_start || int'(write_count) < WRITES_PER_FRAME);
+
+  always_ff @(posedge clk) begin
+    if (in.valid) begin
+      words[0] <= in.soft_bits;
+      words[1] <= words[0];
+      word_erased[0] <= in.erased | in.substituted;
+      word_erased[1] <= word_erased[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_frame <= 1'b0;
+      three_core_frame <= 1'b0;
+      discontinuity_frame <= 1'b0;
+      data_clock <= '0;
+      write_count <= '0;
+      write_pending <= 1'b0;
+      write_select <= '0;
+      write_number <= '0;
+      write_discontinuity <= 1'b0;
+      write_three_core <= 1'b0;
+    end else begin
+      write_pending <= write_now;
+      if (in.valid && in.frame_start) begin
+        in_frame <= 1'b1;
+        three_core_frame <= in.three_core;
+        discontinuity_frame <= in.discontinuity;
+      end
+      if (in.valid && (in.frame_start || in_frame)) begin
+        data_clock <= data_clock_next;
+      end
+      if (in.valid && in.frame_start) begin
+        write_count <= WRITE_W'(write_now);
+      end else if (write_now) begin
+        write_count <= write_count + 1'b1;
+      end
+      if (write_now) begin
+        write_number <= in.frame_start ? '0 : write_count;
+        write_discontinuity <= in.frame_start ? in.discontinuity : discontinuity_frame;
+        write_three_core <= three_core_next;
+        for (int term = 0; term < TERMS; term++) begin
+          if (three_core_next) begin
+            write_select[term] <= term >= FOUR_PHASES
+                && term - FOUR_PHASES == int'(data_clock_next[1:0]) - 1;
+          end else begin
+            write_select[term] <= term < FOUR_PHASES
+                && term == int'(data_clock_next[1:0]) % FOUR_PHASES;
+          end
+        end
+      end
+    end
+  end
+
+  // ROW SELECT
+  soft_t [SOURCES-1:0] sources;
+  soft_t [ROWS_PER_WRITE-1:0][N-1:0] rows_next;
+
+  assign sources = words;
+
+  for (genvar row = 0; row < ROWS_PER_WRITE; row++) begin : g_row
+    for (genvar column = 0; column < N; column++) begin : g_column
+      soft_t [TERMS-1:0] terms;
+
+      for (genvar phase = 0; phase < FOUR_PHASES; phase++) begin : g_four
+        localparam int SOURCE = four_core_source(phase, row, column);
+        assign terms[phase] = write_select[phase] ? sources[SOURCE] : '0;
+      end
+
+      for (genvar phase = 0; phase < GEARBOX_WRITES; phase++) begin : g_three
+        localparam int SOURCE = three_core_source(phase, row, column);
+        assign terms[FOUR_PHASES+phase] = write_select[FOUR_PHASES+phase] ? sources[SOURCE] : '0;
+      end
+
+      always_comb begin
+        rows_next[row][column] = '0;
+        for (int term = 0; term < TERMS; term++) begin
+          rows_next[row][column] |= terms[term];
+        end
+      end
+    end
+  end
+
+  // ERASURE MARK
+  logic [GEARBOX_WRITES-1:0][CORES-2:0][1:0] touched;
+  logic write_erased;
+
+  for (genvar phase = 0; phase < GEARBOX_WRITES; phase++) begin : g_touch_phase
+    for (genvar lane = 0; lane < CORES - 1; lane++) begin : g_touch_lane
+      for (genvar word = 0; word < 2; word++) begin : g_touch_word
+        if (three_core_touches(phase, lane, word)) begin : g_touch
+          assign touched[phase][lane][word] = write_select[FOUR_PHASES+phase]
+              && word_erased[word][lane];
+        end else begin : g_no_touch
+          assign touched[phase][lane][word] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign write_erased = (!write_three_core && |word_erased[0]) || |touched;
+
+  // FILL OUTPUT
+  always_ff @(posedge clk) begin
+    if (write_pending) begin
+      fill.rows <= rows_next;
+      fill.write_index <= write_number[3:0];
+      fill.block_start <= write_number[3:0] == 4'd0;
+      fill.frame_start <= write_number == '0;
+      fill.erased <= write_erased;
+      fill.discontinuity <= write_number == '0 && write_discontinuity;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill.valid <= 1'b0;
+    end else begin
+      fill.valid <= write_pending;
+    end
+  end
+
+endmodule
