@@ -42,3 +42,4 @@ rtl/front/cfec_deskew_remap.sv
 rtl/front/cfec_deskew_read.sv
 rtl/front/cfec_deskew.sv
 rtl/front/cfec_interleaver.sv
+rtl/cfec_top.sv
