@@ -7,6 +7,7 @@ module cfec_deskew_checker
     input logic                            clk,
     input logic                            rst_n,
     input logic                            tick,
+    input logic                            lane_write,       // any lane writes its buffer
     input logic                            reading,
     input logic                            start_frame,      // a decision starts a read
     input logic [      7:0]                read_index,
@@ -36,6 +37,12 @@ module cfec_deskew_checker
       {synced, skew_overflow, resync, frame_boundary, out_valid, reading}
   ))
   else $error("deskew status is unknown");
+
+  // line_valid must mark exactly the clocks in which the lanes advance, or the
+  // ages and write counts of the frame starts drift
+  a_write_on_valid_clock :
+  assert property (@(posedge clk) disable iff (!rst_n) started && lane_write |-> tick)
+  else $error("a lane wrote its buffer outside a valid clock, line_valid is misaligned");
 
   a_boundary_on_valid_clock :
   assert property (@(posedge clk) disable iff (!rst_n) frame_boundary |-> tick)
@@ -95,6 +102,7 @@ bind cfec_deskew cfec_deskew_checker u_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .tick           (tick),
+    .lane_write     (|(start_write | data_write)),
     .reading        (u_read.reading),
     .start_frame    (u_read.tick && u_read.s3_valid && !u_read.resync_now),
     .read_index     (8'(u_read.read_index)),
