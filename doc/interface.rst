@@ -641,6 +641,29 @@ Every resynchronization is a discontinuity, reported with the first block of
 the next frame. The read side never stops inside a frame, so every frame it
 starts has six blocks.
 
+The deskew counts time in valid clocks. These rules fix the edges:
+
+- The read time of frame F is the valid clock in which its data clock 0 is
+  read. A lane's lead is the read time minus the valid clock in which the lane
+  wrote its data clock 0 of F. The lane is in time when its lead is at least 1
+  and at most ``READ_MARGIN`` plus the skew limit.
+- ``READ_MARGIN`` is used clamped to 1 to 48, because a margin of 0 would
+  resynchronize at every frame and one above 48 would overrun the buffer.
+- Synchronization takes the first frame start written by a locked enabled
+  lane with a frame count (the lowest physical lane on a tie) as frame F. The
+  latest start of F written within the skew limit after it sets the time t,
+  and frame F+1 is read at t plus one frame length plus ``READ_MARGIN``. The
+  read side sends nothing while it synchronizes.
+- The spread is the largest lead minus the smallest, over locked enabled lanes.
+- The lag rule applies only when every enabled lane is in time and mapped.
+- The lost rule counts frames in which no lane was served. With
+  ``LOST_FRAMES`` at 0 it resynchronizes at the first such frame.
+- Data clocks that a lane never wrote in a frame it started (because it
+  unlocked) are substituted.
+- The first frame after the initial synchronization also carries the
+  discontinuity mark.
+- ``CTRL.RESYNC`` while the read side is not synchronized has no effect.
+
 Interleaver
 -----------
 
