@@ -45,15 +45,20 @@ help:
 	@echo "make clean      remove build/"
 
 # LINT
+# The proof build holds the window and the store only, so it binds only their checkers
+CHECKERS_full := rtl/cfec_checkers.f
+CHECKERS_reduced := rtl/cfec_checkers.f
+CHECKERS_proof := rtl/cfec_checkers_proof.f
+
 lint: $(addprefix lint-,$(BUILDS))
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	$(call require,verilator)
 	$(call require,slang)
 	verilator --lint-only --quiet -Wall $(if $(TOP_$*),--top-module $(TOP_$*),$(NO_TOP_VERILATOR)) \
-		-f rtl/cfec_$*.f -f rtl/cfec_checkers.f rtl/lint/cfec.vlt
+		-f rtl/cfec_$*.f -f $(CHECKERS_$*) rtl/lint/cfec.vlt
 	slang -q -Werror -f rtl/lint/slang.f $(if $(TOP_$*),--top $(TOP_$*),$(NO_TOP_SLANG)) \
-		-f rtl/cfec_$*.f -f rtl/cfec_checkers.f
+		-f rtl/cfec_$*.f -f $(CHECKERS_$*)
 
 # ELABORATION
 elab: $(addprefix elab-,$(BUILDS))

@@ -11,3 +11,5 @@ rtl/checkers/cfec_output_stage_checker.sv
 rtl/checkers/cfec_regs_checker.sv
 rtl/checkers/cfec_deskew_checker.sv
 rtl/checkers/cfec_interleaver_checker.sv
+rtl/checkers/cfec_engine_bank_checker.sv
+rtl/checkers/cfec_window_checker.sv

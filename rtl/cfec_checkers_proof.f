@@ -1,0 +1,3 @@
+rtl/checkers/cfec_clock_gate_checker.sv
+rtl/checkers/cfec_ram_1p_checker.sv
+rtl/checkers/cfec_ram_1r1w_checker.sv
