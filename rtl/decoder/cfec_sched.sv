@@ -189,18 +189,18 @@ module cfec_sched
   logic  drain_start;
   slot_t drain_slot;
   logic  drain_flagged;
-  logic  descriptor_valid;
+  logic  descriptor_pending;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       drain_start <= 1'b0;
-      descriptor_valid <= 1'b0;
+      descriptor_pending <= 1'b0;
     end else begin
       drain_start <= retire_slot && blocks[leaving_slot].held;
       if (retire_slot && blocks[leaving_slot].held) begin
-        descriptor_valid <= 1'b1;
+        descriptor_pending <= 1'b1;
       end else if (drain_first_group) begin
-        descriptor_valid <= 1'b0;
+        descriptor_pending <= 1'b0;
       end
     end
   end
@@ -215,7 +215,9 @@ module cfec_sched
     end
   end
 
-  assign block.valid = descriptor_valid;
+  // Show the descriptor with the first row group only. Held from the
+  // retirement on, it would overlap the last row groups of the block before.
+  assign block.valid = descriptor_pending && drain_first_group;
   assign block.flagged = drain_flagged;
 
   assign window_control.fill_slot = fill_block;
