@@ -68,13 +68,23 @@ module cfec_decoder_smoke_tb;
   // ERROR MASKS
   // Injected errors are weak, so the decoder may flip them, and everything
   // else is strong.
-  logic [N-1:0][N-1:0] error_mask[int];
+  localparam int HISTORY = 16;  // blocks the encoder keeps
+
+  logic [N-1:0] error_mask[HISTORY][N];
+  int errors_sent;
 
   function automatic void plan_errors(input int index);
-    error_mask[index] = '0;
-    if (index >= FIRST_ERROR_BLOCK) begin
+    for (int row = 0; row < N; row++) begin
+      error_mask[index%HISTORY][row] = '0;
+    end
+    if (index >= FIRST_ERROR_BLOCK && index < block_count) begin
       for (int error = 0; error < errors_per_block; error++) begin
-        error_mask[index][cfec_smoke_random(N)][cfec_smoke_random(N)] = 1'b1;
+        row_t row;
+        row_t column;
+        row = row_t'(cfec_smoke_random(N));
+        column = row_t'(cfec_smoke_random(N));
+        errors_sent += int'(!error_mask[index%HISTORY][row][column]);
+        error_mask[index%HISTORY][row][column] = 1'b1;
       end
     end
   endfunction
@@ -98,7 +108,7 @@ module cfec_decoder_smoke_tb;
         row = write * ROWS_PER_WRITE + offset;
         for (int column = 0; column < N; column++) begin
           logic error;
-          error = error_mask[index][row][column];
+          error = error_mask[index%HISTORY][row][column];
           rows[offset][column] = {
             cfec_smoke_bit(index, row, column) != 0 ^ error, error ? WEAK : STRONG
           };
@@ -160,7 +170,7 @@ module cfec_decoder_smoke_tb;
             for (int column = 0; column < N; column++) begin
               logic expected;
               expected = cfec_smoke_bit(drained, row, column) != 0;
-              if (error_mask[drained][row][column] && drain.flips[offset][column]) begin
+              if (error_mask[drained%HISTORY][row][column] && drain.flips[offset][column]) begin
                 corrected_bits++;
               end
               if (!flagged && drain.bits[offset][column] != expected) begin
@@ -180,8 +190,8 @@ module cfec_decoder_smoke_tb;
 
   // SEQUENCE
   initial begin
-    int errors_sent;
     failures = 0;
+    errors_sent = 0;
     drained = 0;
     flagged_blocks = 0;
     corrected_bits = 0;
@@ -206,10 +216,6 @@ module cfec_decoder_smoke_tb;
     idle_fill();
     repeat (TIMEOUT_CLOCKS) @(posedge clk);
 
-    errors_sent = 0;
-    for (int index = 0; index < block_count; index++) begin
-      errors_sent += $countones(error_mask[index]);
-    end
 
     if (drained < block_count) begin
       $error("only %0d of %0d blocks drained", drained, block_count);
