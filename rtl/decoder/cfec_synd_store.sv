@@ -15,7 +15,7 @@ module cfec_synd_store
   localparam int PARTS = 2;
 
   synd_t [STORES-1:0][N-1:0] stores;
-  logic [1:0][STORES-1:0][N-1:0] touched;  // per read parity, see the arbiter
+  logic [1:0][STORES-1:0][N-1:0] touched;  // per parity of the read slot
 
   // FILL CONTRIBUTIONS
   // Hard bits of a row land at positions N and up of its own entry, and each
