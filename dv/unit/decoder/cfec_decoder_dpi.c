@@ -20,11 +20,12 @@ enum {
   CASE_REVIEW,
   CASE_STALL,
   CASE_RESET,
-  CASE_NO_GATE
+  CASE_NO_GATE,
+  CASE_LONG
 };
 
 static const char *case_names[] = {"noiseless", "errors", "marks", "gaps",
-                                   "review", "stall", "reset", "nogate"};
+                                   "review", "stall", "reset", "nogate", "long"};
 
 /* Per-block error plan */
 enum { PATTERN_NONE, PATTERN_SINGLE, PATTERN_THREE_ROW, PATTERN_FOUR_W1, PATTERN_STALL3,
@@ -159,6 +160,10 @@ static block_plan_t plan_block(long k) {
           break;
       }
       break;
+    case CASE_LONG:
+      plan.error_rate = uniform() * 0.01 * rate_scale();
+      plan.reliable_error = 0.002;
+      break;
     case CASE_STALL:
       if (k == 10 || k == 30) plan.pattern = PATTERN_STALL3;
       if (k == 20) plan.pattern = PATTERN_STALL4;
@@ -178,7 +183,9 @@ static int plan_gap(void) {
     if (choice < 95) return below(40);
     return 100 + below(400);
   }
-  if (tb.test_case == CASE_MARKS) return below(4) == 0 ? below(3) : 0;
+  if (tb.test_case == CASE_MARKS || tb.test_case == CASE_LONG) {
+    return below(4) == 0 ? below(3) : 0;
+  }
   return 0;
 }
 
@@ -368,6 +375,7 @@ int tb_start(int n, int seed, const char *name, int *rel_threshold, int *gate_en
   if (tb.test_case == CASE_MARKS) tb.rel_threshold = 1 + below(3);
   tb.blocks = tb.test_case == CASE_RESET ? 80 : 60;
   if (n == 128) tb.blocks = tb.blocks / 2 + 8;
+  if (tb.test_case == CASE_LONG) tb.blocks = n == 128 ? 120 : 400;
 
   cfec_decoder_config_t config = {n, 4, tb.gate_enable};
   tb.model = cfec_decoder_new(&config);
