@@ -1,0 +1,52 @@
+# DESIGN SELECTION
+SYN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SYN_BUILD ?= full
+SYN_TOP ?= cfec_top
+SYN_FILE_LIST ?= $(SYN_ROOT)/rtl/cfec_$(SYN_BUILD).f
+
+ifeq ($(wildcard $(SYN_FILE_LIST)),)
+  $(error file list $(SYN_FILE_LIST) not found)
+endif
+
+# The file list holds +define+ lines and paths relative to the repository.
+syn_list_words := $(file < $(SYN_FILE_LIST))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(SYN_TOP)
+export DESIGN_NICKNAME = $(SYN_BUILD)_$(SYN_TOP)
+export VERILOG_FILES = $(addprefix $(SYN_ROOT)/,$(filter-out +%,$(syn_list_words)))
+export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(syn_list_words)))
+export SDC_FILE = $(SYN_ROOT)/syn/constraints.sdc
+
+# SYNTHESIS
+# Unit tops have interface ports, which slang refuses at the top by default.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE =
+
+# The memory check also counts constant tables. It is raised to the engine's
+# root table (256 by 18 bits), which maps to logic. Arrays that are written
+# reach synthesis only through the RAM wrappers, which use macros above 4,096
+# bits.
+export SYNTH_MEMORY_MAX_BITS = 4608
+
+# MACROS
+syn_macros = $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram7_*.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile_*.lib)
+export ADDITIONAL_LIBS = $(syn_macros)
+export ADDITIONAL_LEFS = $(patsubst $(PLATFORM_DIR)/lib/NLDM/%.lib,$(PLATFORM_DIR)/lef/%.lef,$(syn_macros))
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 40
+export MACRO_PLACE_HALO = 2 2
+
+# Other builds share the machine, so the flow gets at most four threads.
+export NUM_CORES := $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))

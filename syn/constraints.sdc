@@ -1,0 +1,28 @@
+# CLOCK
+# ASAP7 libraries are in picoseconds.
+set clock_period 2500
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 10 [get_clocks clk]
+
+# PORT BUDGETS
+# Every port except the clock is timed as a data pin, the two resets included.
+# The integrator's logic is given 30 percent of the period on each side.
+# The negative minimum output delay stands for the hold time of the receiving
+# flop.
+set input_delay_max [expr {0.3 * $clock_period}]
+set input_delay_min 20
+set output_delay_max [expr {0.3 * $clock_period}]
+set output_delay_min -10
+
+set data_inputs [all_inputs -no_clocks]
+set data_outputs [all_outputs]
+
+set_input_delay -max $input_delay_max -clock clk $data_inputs
+set_input_delay -min $input_delay_min -clock clk $data_inputs
+set_output_delay -max $output_delay_max -clock clk $data_outputs
+set_output_delay -min $output_delay_min -clock clk $data_outputs
+
+# PORT DRIVE AND LOAD
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 3.9 $data_outputs  ;# four BUFx2 inputs, in fF

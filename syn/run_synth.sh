@@ -1,0 +1,57 @@
+#!/usr/bin/env bash
+# Synthesize and time one top of one build: run_synth.sh <build> <top>
+set -euo pipefail
+
+build=${1:?build (full, reduced)}
+top=${2:?top module}
+root=$(cd "$(dirname "$0")/.." && pwd)
+flow_home=${FLOW_HOME:-/opt/orfs/flow}
+work=$root/build/syn/${build}_${top}
+
+for tool in yosys openroad make; do
+  command -v "$tool" >/dev/null || { echo "error: $tool not found on PATH" >&2; exit 1; }
+done
+test -x /usr/bin/time || { echo "error: /usr/bin/time not found" >&2; exit 1; }
+test -f "$flow_home/Makefile" || { echo "error: no flow in FLOW_HOME=$flow_home" >&2; exit 1; }
+
+mkdir -p "$work"
+cd "$work"
+flow=(make --no-print-directory -f "$flow_home/Makefile" FLOW_HOME="$flow_home"
+  DESIGN_CONFIG="$root/syn/config.mk" SYN_BUILD="$build" SYN_TOP="$top")
+variant=asap7/${build}_${top}/base
+
+# SYNTHESIS
+# Earlier results are removed so that time and memory always cover a whole run.
+"${flow[@]}" clean_synth >/dev/null
+/usr/bin/time -v -o time.txt "${flow[@]}" synth 2>&1 | tee synth.log
+
+# TIMING
+"${flow[@]}" run RUN_SCRIPT="$root/syn/report_timing.tcl" RUN_LOG_NAME_STEM=1_3_timing \
+  2>&1 | tee timing.log
+
+# SUMMARY
+stat=reports/$variant/synth_stat.txt
+timing=reports/$variant/syn_timing_summary.txt
+for report in "$stat" "$timing" reports/$variant/syn_timing_WC.rpt reports/$variant/syn_timing_BC.rpt; do
+  test -s "$report" || { echo "error: $report is missing" >&2; exit 1; }
+done
+
+{
+  echo "make synth SYN_BUILD=$build SYN_TOP=$top"
+  echo
+  echo "Run"
+  grep -E "Elapsed \(wall clock\)|Maximum resident set size" time.txt | sed 's/^\s*/  /'
+  echo
+  echo "Cells per module, submodules included (mean over instances)"
+  printf "  %-28s %9s %11s %11s\n" module instances "cells each" cells
+  awk -f "$root/syn/module_cells.awk" "$stat" | sort -k4,4nr
+  echo
+  echo "Memory macros"
+  grep -oE "^\s*(fakeram7|fakeregfile)_[0-9x]+ " results/$variant/1_2_yosys.v | sort | uniq -c \
+    | awk '{ printf "  %6d %s\n", $1, $2 } END { if (NR == 0) print "  none" }'
+  echo
+  echo "Timing after synthesis, no placement, ideal clock"
+  sed 's/^/  /' "$timing"
+} >summary.txt
+
+cat summary.txt
