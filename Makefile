@@ -35,7 +35,7 @@ help:
 	@echo "make lint       Verilator -Wall and slang on the full, reduced and proof builds"
 	@echo "make elab       Yosys elaboration of each build, failing on latches, loops and bad drivers"
 	@echo "make test       every test in dv/tests.list (TESTS=\"names\" runs a subset)"
-	@echo "make synth      full-size synthesis and timing"
+	@echo "make synth      synthesis and timing of SYN_TOP in SYN_BUILD (default full cfec_top)"
 	@echo "make pnr        place and route in the OpenROAD flow"
 	@echo "make formal     SymbiYosys proofs"
 	@echo "make coverage   line, branch and cover-point coverage"
@@ -78,8 +78,15 @@ test:
 	python3 scripts/run_tests.py dv/tests.list --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) \
 		$(if $(TESTS),--only "$(TESTS)")
 
+# SYNTHESIS
+SYN_BUILD ?= full
+SYN_TOP ?= cfec_top
+
+synth:
+	FLOW_HOME=$(FLOW_HOME) bash syn/run_synth.sh $(SYN_BUILD) $(SYN_TOP)
+
 # LATER TARGETS
-synth pnr formal coverage mutants model:
+pnr formal coverage mutants model:
 	@test -f scripts/$@.sh || { echo "error: make $@ needs scripts/$@.sh, which does not exist yet" >&2; exit 1; }
 	bash scripts/$@.sh
 
