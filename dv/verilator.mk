@@ -9,6 +9,18 @@ SEED ?= 1
 BUILD_DIR := $(REPO_ROOT)/build/$(TEST_NAME)
 TEST_BINARY := $(BUILD_DIR)/V$(TEST_TOP)
 
+# COVERAGE
+# COVERAGE=1 builds in its own folder with line and cover-point coverage and
+# the bound cover modules, and the run writes its database to COVERAGE_FILE.
+ifeq ($(COVERAGE),1)
+BUILD_DIR := $(REPO_ROOT)/build/coverage/$(TEST_NAME)
+TEST_BINARY := $(BUILD_DIR)/V$(TEST_TOP)
+COVERAGE_FILE ?= $(BUILD_DIR)/coverage.dat
+TEST_FLAGS += --coverage-line --coverage-user
+TEST_SV += -f rtl/cfec_covers.f
+TEST_PLUSARGS += +verilator+coverage+file+$(abspath $(COVERAGE_FILE))
+endif
+
 VERILATOR_FLAGS := --binary --timing --assert -Wall -j 2 --quiet-stats \
 	--x-assign unique --x-initial unique --timescale 1ns/1ps \
 	--top-module $(TEST_TOP) --Mdir $(BUILD_DIR) -CFLAGS -O2 \
