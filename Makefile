@@ -6,8 +6,8 @@ BUILDS := full reduced proof
 # TOP MODULES
 # While a build has no top, every unit is a root. Lint then allows several
 # roots and interface signals without a driver or a load.
-TOP_full :=
-TOP_reduced :=
+TOP_full := cfec_top
+TOP_reduced := cfec_top
 TOP_proof :=
 NO_TOP_VERILATOR := rtl/lint/no_top.vlt
 NO_TOP_SLANG := --allow-toplevel-iface-ports

@@ -5,3 +5,8 @@ lint_off -rule PROCASSINIT -file "*rtl/checkers/*"
 
 // The package serves every unit, and each build uses only part of it
 lint_off -rule UNUSEDPARAM -file "*rtl/cfec_pkg.sv"
+
+// The read tags of a candidate are checked by the bank checker and the bank
+// test; the arbiter keeps its own slot count and does not read them
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cfec_candidate_if.sv" -match "*'tile'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cfec_candidate_if.sv" -match "*'read_slot'*"
