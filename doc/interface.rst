@@ -403,8 +403,9 @@ pair 4, the column accumulator becomes the leading store, pair 0 becomes the
 retiring store, and the retiring store, already checked and cleared, becomes
 the column accumulator.
 
-Each interval between shifts has exactly 16 issue slots, which take the first
-16 clocks after the shift. Intervals are at least 16 clocks long because a
+Each interval between shifts has exactly 16 issue slots, which take 16
+consecutive clocks starting with the shift clock (the first clock with the new
+roles). Intervals are at least 16 clocks long because a
 block takes 16 writes. Slot s = 0 to 15 has issue clock k = s mod 8, so the two
 iterations of an interval each visit the eight tiles once. The decoder pipeline
 advances only in issue slots, so every rule below is stated in slots, and the
@@ -440,8 +441,9 @@ The surviving candidates of one slot are taken through these rules in order.
 A dropped decode is retried at its entry's next read, if there is one.
 
 1. Stale drop. A decode read at slot t is dropped when any update of its entry
-   lands in slots t to t+9. Own updates, crossing updates and the discarded
-   updates of rule 4 count, and nothing else clears this state.
+   lands in slots t to t+9. Own and crossing updates count, and nothing clears
+   this state. (The discarded updates of rule 4 would only touch stores that
+   are never read.)
 2. Budget. Taking lanes in increasing order, each bank admits a decode while
    its row-part flips so far in this slot stay within COMMIT_BUDGET = 4 and its
    column-part flips stay within 4. A decode that does not fit is dropped whole
@@ -483,7 +485,8 @@ A block is flagged uncorrectable when any of these holds:
 - the store of its column pair (its pair with its successor) retired nonzero;
 - a bank 0 column-part flip hit it while it was W0;
 - any of its fill writes carried an erasure mark;
-- it starts after a discontinuity, or its successor does.
+- it carries a start mark (it is the first block after ``rst_n`` or after a
+  discontinuity), or its successor does.
 
 A pair that was never decoded has no retirement check. The two blocks around
 it are flagged by the last rule. Every block that is not flagged must equal
