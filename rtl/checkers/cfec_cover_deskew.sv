@@ -1,0 +1,110 @@
+// Cover points of the deskew resynchronization rules, skew limit and lane map.
+module cfec_cover_deskew
+  import cfec_pkg::*;
+#(
+    parameter int LEAD_W = 11
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          tick,
+    input logic                          decide,
+    input logic                          rule_late,
+    input logic                          rule_lag,
+    input logic                          rule_lost,
+    input logic                          resync_pending,
+    input logic                          within_limit,
+    input logic signed [LEAD_W-1:0]      latest,
+    input logic signed [LEAD_W-1:0]      earliest,
+    input logic        [       7:0]      limit,
+    input logic        [ CORES-1:0]      enabled,
+    input logic        [ CORES-1:0]      usable,
+    input logic                          skew_overflow,
+    input logic        [ CORES-1:0]      logical_mapped,
+    input logic        [ CORES-1:0][1:0] logical_source,
+    input logic        [ CORES-1:0]      id_alarm,
+    input logic                          out_frame_start,
+    input logic        [ CORES-1:0]      out_substituted,
+    input logic                          out_three_core
+);
+
+  logic rules;
+  logic at_limit;
+  logic slipping;
+  logic [CORES-1:0] remapped;
+  logic [CORES-1:0] live_lanes;
+
+  assign rules = rule_late || rule_lag || rule_lost;
+  assign at_limit = within_limit && (LEAD_W + 1)'(earliest) - (LEAD_W + 1)'(latest)
+      == (LEAD_W + 1)'(limit);
+  assign slipping = |(enabled & ~usable) && |usable;
+  assign live_lanes = out_three_core ? 4'b0111 : 4'b1111;
+
+  always_comb begin
+    for (int lane = 0; lane < CORES; lane++) begin
+      remapped[lane] = logical_mapped[lane] && logical_source[lane] != 2'(lane);
+    end
+  end
+
+  // RESYNCHRONIZATION RULES
+  c_resync_late_lane :
+  cover property (@(posedge clk) rst_n && tick && decide && rule_late);
+
+  c_resync_lag :
+  cover property (@(posedge clk) rst_n && tick && decide && rule_lag);
+
+  c_resync_lost :
+  cover property (@(posedge clk) rst_n && tick && decide && rule_lost);
+
+  c_resync_request :
+  cover property (@(posedge clk) rst_n && tick && decide && resync_pending && !rules);
+
+  c_resync_request_with_rule :
+  cover property (@(posedge clk) rst_n && tick && decide && resync_pending && rules);
+
+  // SKEW LIMIT
+  c_skew_at_limit :
+  cover property (@(posedge clk) rst_n && tick && decide && at_limit);
+
+  c_slip_at_skew_limit :
+  cover property (@(posedge clk) rst_n && tick && decide && at_limit && slipping);
+
+  c_skew_overflow :
+  cover property (@(posedge clk) rst_n && skew_overflow);
+
+  // LANE MAP
+  c_lane_remapped :
+  cover property (@(posedge clk) rst_n && |remapped);
+
+  c_id_alarm :
+  cover property (@(posedge clk) rst_n && |id_alarm);
+
+  c_lane_substituted :
+  cover property (@(posedge clk)
+    rst_n && out_frame_start && |(out_substituted & live_lanes)
+        && (out_substituted & live_lanes) != live_lanes);
+
+endmodule
+
+bind cfec_deskew cfec_cover_deskew u_cover (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .tick           (u_read.tick),
+    .decide         (u_read.s2_valid),
+    .rule_late      (u_read.rule_late),
+    .rule_lag       (u_read.rule_lag),
+    .rule_lost      (u_read.rule_lost),
+    .resync_pending (u_read.resync_pending),
+    .within_limit   (u_read.within_limit),
+    .latest         (u_read.s2_latest),
+    .earliest       (u_read.s2_earliest),
+    .limit          (u_read.config_limit),
+    .enabled        (u_read.s2_enable),
+    .usable         (u_read.s2_usable),
+    .skew_overflow  (skew_overflow),
+    .logical_mapped (logical_mapped),
+    .logical_source (logical_source),
+    .id_alarm       (id_alarm),
+    .out_frame_start(out.valid && out.frame_start),
+    .out_substituted(out.substituted),
+    .out_three_core (out.three_core)
+);

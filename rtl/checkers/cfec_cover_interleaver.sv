@@ -1,0 +1,31 @@
+// Cover points of the row-write marks and the three-core gearbox.
+module cfec_cover_interleaver (
+    input logic clk,
+    input logic rst_n,
+    input logic write,
+    input logic three_core,
+    input logic frame_start,
+    input logic erased,
+    input logic discontinuity
+);
+
+  c_three_core_write :
+  cover property (@(posedge clk) rst_n && write && three_core);
+
+  c_erased_write :
+  cover property (@(posedge clk) rst_n && write && erased);
+
+  c_discontinuity_write :
+  cover property (@(posedge clk) rst_n && write && frame_start && discontinuity);
+
+endmodule
+
+bind cfec_interleaver cfec_cover_interleaver u_cover (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .write        (fill.valid),
+    .three_core   (write_three_core),
+    .frame_start  (fill.frame_start),
+    .erased       (fill.erased),
+    .discontinuity(fill.discontinuity)
+);
