@@ -1,7 +1,8 @@
 # CLOCK
-# ASAP7 libraries are in picoseconds.
-set clock_period 2500
-create_clock -name clk -period $clock_period [get_ports clk]
+# ASAP7 libraries are in picoseconds. The flow reads clk_period from this
+# file as the delay target of technology mapping.
+set clk_period 2500
+create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 10 [get_clocks clk]
 
@@ -10,9 +11,9 @@ set_clock_uncertainty -hold 10 [get_clocks clk]
 # The integrator's logic is given 30 percent of the period on each side.
 # The negative minimum output delay stands for the hold time of the receiving
 # flop.
-set input_delay_max [expr {0.3 * $clock_period}]
+set input_delay_max [expr {0.3 * $clk_period}]
 set input_delay_min 20
-set output_delay_max [expr {0.3 * $clock_period}]
+set output_delay_max [expr {0.3 * $clk_period}]
 set output_delay_min -10
 
 set data_inputs [all_inputs -no_clocks]

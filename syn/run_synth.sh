@@ -25,6 +25,9 @@ variant=asap7/${build}_${top}/base
 "${flow[@]}" clean_synth >/dev/null
 /usr/bin/time -v -o time.txt "${flow[@]}" synth 2>&1 | tee synth.log
 
+grep -q "[0-9]" results/$variant/clock_period.txt \
+  || { echo "error: the flow found no clock period in the SDC" >&2; exit 1; }
+
 # TIMING
 "${flow[@]}" run RUN_SCRIPT="$root/syn/report_timing.tcl" RUN_LOG_NAME_STEM=1_3_timing \
   2>&1 | tee timing.log
