@@ -12,13 +12,14 @@ interface cfec_lane_if;
   logic [1:0] core_id;  // accepted logical core ID
   logic core_id_valid;
   logic lock_lost;  // one-clock pulse when lock is left
+  logic line_valid;  // valid input clock at the lane outputs, kept while the core is stopped
 
   modport source(
       output valid, soft_bits, erased, frame_start, frame_count, locked, core_id, core_id_valid,
-      output lock_lost, count_valid
+      output lock_lost, count_valid, line_valid
   );
   modport sink(
       input valid, soft_bits, erased, frame_start, frame_count, locked, core_id, core_id_valid,
-      input lock_lost, count_valid
+      input lock_lost, count_valid, line_valid
   );
 endinterface

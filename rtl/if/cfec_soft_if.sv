@@ -5,7 +5,8 @@ interface cfec_soft_if;
   logic valid;
   soft_t [CORE_BITS-1:0] soft_bits;  // clock word, bit order of the clock word
   logic erased;  // whole clock word is erased (faulted core)
+  logic line_valid;  // valid input clock, with or without data of this core
 
-  modport source(output valid, soft_bits, erased);
-  modport sink(input valid, soft_bits, erased);
+  modport source(output valid, soft_bits, erased, line_valid);
+  modport sink(input valid, soft_bits, erased, line_valid);
 endinterface
