@@ -35,9 +35,6 @@ module cfec_top
     output logic                  irq
 );
 
-  // Clocks from a sample at the ports to its data clock at the aligner outputs
-  localparam int FRONT_DELAY = QUANT_DELAY + 6;
-
   cfec_cfg_if cfg ();
   cfec_status_if status ();
   cfec_quant_if quant[CORES] ();
@@ -107,22 +104,9 @@ module cfec_top
   end
 
   // DESKEW AND INTERLEAVER
-  // The deskew read side counts every valid input clock, so in_valid is
-  // delayed to meet the lane outputs.
-  logic [FRONT_DELAY-1:0] valid_delay;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid_delay <= '0;
-    end else begin
-      valid_delay <= {valid_delay[FRONT_DELAY-2:0], in_valid};
-    end
-  end
-
   cfec_deskew u_deskew (
       .clk           (clk),
       .rst_n         (rst_n),
-      .line_valid    (valid_delay[FRONT_DELAY-1]),
       .cfg           (cfg),
       .lanes         (lanes),
       .out           (deskewed),

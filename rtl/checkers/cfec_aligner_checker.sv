@@ -6,6 +6,7 @@ module cfec_aligner_checker
     input logic        local_reset,
     input logic        three_core,
     input logic        lane_valid,
+    input logic        lane_line_valid,
     input logic        lane_frame_start,
     input logic        lane_locked,
     input logic        lane_lock_lost,
@@ -42,6 +43,10 @@ module cfec_aligner_checker
       {lane_valid, lane_locked, lane_lock_lost, lane_core_id_valid}
   ))
   else $error("aligner lane controls are unknown");
+
+  a_data_on_line_valid :
+  assert property (@(posedge clk) started && lane_valid |-> lane_line_valid)
+  else $error("a data clock left the aligner outside a valid input clock");
 
   a_data_when_locked :
   assert property (@(posedge clk) started && lane_valid |-> lane_locked)
@@ -95,6 +100,7 @@ bind cfec_aligner cfec_aligner_checker u_checker (
     .local_reset       (local_reset),
     .three_core        (three_before),
     .lane_valid        (lane.valid),
+    .lane_line_valid   (lane.line_valid),
     .lane_frame_start  (lane.frame_start),
     .lane_locked       (lane.locked),
     .lane_lock_lost    (lane.lock_lost),

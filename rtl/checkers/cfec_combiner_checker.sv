@@ -8,6 +8,7 @@ module cfec_combiner_checker
     input logic                  core_enabled,
     input logic                  clock_enable,
     input logic                  soft_valid,
+    input logic                  soft_line_valid,
     input logic                  soft_erased,
     input soft_t [CORE_BITS-1:0] soft_bits
 );
@@ -41,6 +42,21 @@ module cfec_combiner_checker
         LATENCY
     );
 
+  // The line valid has the same latency and runs while the core is stopped
+  logic [LATENCY-1:0] line_taken = '0;
+
+  always @(posedge clk) begin
+    line_taken <= rst_n ? {line_taken[LATENCY-2:0], in_valid} : '0;
+  end
+
+  a_line_latency :
+  assert property (@(posedge clk) started |-> soft_line_valid == line_taken[LATENCY-1])
+  else $error("combiner line valid %0b does not follow in_valid", soft_line_valid);
+
+  a_data_on_line_valid :
+  assert property (@(posedge clk) started && soft_valid |-> soft_line_valid)
+  else $error("a soft-bit word left outside a valid input clock");
+
   // OUTPUT
   a_valid_known :
   assert property (@(posedge clk) started && rst_n |-> !$isunknown(soft_valid))
@@ -57,12 +73,13 @@ module cfec_combiner_checker
 endmodule
 
 bind cfec_combiner cfec_combiner_checker u_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .in_valid    (in_valid),
-    .core_enabled(core_enabled),
-    .clock_enable(clock_enable),
-    .soft_valid  (soft_out.valid),
-    .soft_erased (soft_out.erased),
-    .soft_bits   (soft_out.soft_bits)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .in_valid       (in_valid),
+    .core_enabled   (core_enabled),
+    .clock_enable   (clock_enable),
+    .soft_valid     (soft_out.valid),
+    .soft_line_valid(soft_out.line_valid),
+    .soft_erased    (soft_out.erased),
+    .soft_bits      (soft_out.soft_bits)
 );

@@ -7,6 +7,7 @@ module cfec_deskew_checker
     input logic                            clk,
     input logic                            rst_n,
     input logic                            tick,
+    input logic [CORES-1:0]                line_valid,
     input logic                            lane_write,       // any lane writes its buffer
     input logic                            reading,
     input logic                            start_frame,      // a decision starts a read
@@ -43,6 +44,10 @@ module cfec_deskew_checker
   a_write_on_valid_clock :
   assert property (@(posedge clk) disable iff (!rst_n) started && lane_write |-> tick)
   else $error("a lane wrote its buffer outside a valid clock, line_valid is misaligned");
+
+  a_line_valid_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> line_valid == '0 || line_valid == '1)
+  else $error("the lanes disagree on the valid input clocks (%b)", line_valid);
 
   a_boundary_on_valid_clock :
   assert property (@(posedge clk) disable iff (!rst_n) frame_boundary |-> tick)
@@ -102,6 +107,7 @@ bind cfec_deskew cfec_deskew_checker u_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .tick           (tick),
+    .line_valid     (line_valid),
     .lane_write     (|(start_write | data_write)),
     .reading        (u_read.reading),
     .start_frame    (u_read.tick && u_read.s3_valid && !u_read.resync_now),

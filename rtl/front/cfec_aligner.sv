@@ -37,6 +37,7 @@ module cfec_aligner
   localparam int COUNT_LSB = 8;
   localparam int CHECK_W = 16;
   localparam int CHECK_LSB = 48;
+  localparam int LINE_STAGES = 5;  // soft-bit input to lane output
 
   typedef logic [COMPONENTS-1:0] symbol_t;
   typedef logic [CORE_BITS-1:0] hard_word_t;
@@ -476,6 +477,21 @@ module cfec_aligner
       end
     end
   end
+
+  // LINE VALID
+  // Follows the three search stages, the coarse shift and the lane output on
+  // the free-running clock, so it keeps running while the core is stopped.
+  logic [LINE_STAGES-1:0] line_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_valid <= '0;
+    end else begin
+      line_valid <= {line_valid[LINE_STAGES-2:0], soft_in.line_valid};
+    end
+  end
+
+  assign lane.line_valid = line_valid[LINE_STAGES-1];
 
   always_ff @(posedge gated_clk) begin
     lane.erased <= erased_b;

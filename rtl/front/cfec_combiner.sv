@@ -182,6 +182,21 @@ module cfec_combiner
     end
   end
 
+  // LINE VALID
+  // Every valid input clock is passed on the free-running clock, one stage for
+  // each sample stage, so the deskew keeps its time base while this core is stopped.
+  logic [QUANT_DELAY:0] line_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_valid <= '0;
+    end else begin
+      line_valid <= {line_valid[QUANT_DELAY-1:0], in_valid};
+    end
+  end
+
+  assign soft_out.line_valid = line_valid[QUANT_DELAY];
+
   always_ff @(posedge gated_clk) begin
     soft_out.erased <= quant.erase;
     if (quant.erase) begin

@@ -4,7 +4,6 @@ module cfec_deskew
 (
     input logic clk,
     input logic rst_n,
-    input logic line_valid, // valid input clock, aligned with the lane outputs
 
     cfec_cfg_if.unit cfg,
     cfec_lane_if.sink lanes[CORES],
@@ -24,13 +23,17 @@ module cfec_deskew
   localparam int AGE_W = 9;
   localparam int WRITTEN_W = 8;
 
+  // TIME BASE
+  // Every lane forwards the valid input clocks, stopped cores included, so
+  // any of them gives the read side its clock count.
+  logic [CORES-1:0] line_valid;
   logic tick;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tick <= 1'b0;
     end else begin
-      tick <= line_valid;
+      tick <= |line_valid;
     end
   end
 
@@ -56,6 +59,8 @@ module cfec_deskew
   logic [CORES-1:0][WRITTEN_W-1:0] previous_written;
 
   for (genvar physical = 0; physical < CORES; physical++) begin : g_lane
+    assign line_valid[physical] = lanes[physical].line_valid;
+
     cfec_deskew_lane #(
         .BUFFER_CLOCKS(BUFFER_CLOCKS)
     ) u_lane (

@@ -19,6 +19,8 @@ module cfec_aligner_tb;
 
   cfec_cfg_if cfg ();
   cfec_soft_if soft_word ();
+
+  assign soft_word.line_valid = soft_word.valid;
   cfec_lane_if lane ();
 
   // DESIGN

@@ -32,7 +32,6 @@ module cfec_deskew_tb;
   cfec_deskew u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
-      .line_valid    (line_valid),
       .cfg           (cfg.unit),
       .lanes         (lanes),
       .out           (deskewed.source),
@@ -487,6 +486,7 @@ module cfec_deskew_tb;
     assign lanes[lane].core_id = lanes_id[lane];
     assign lanes[lane].core_id_valid = lanes_id_valid[lane];
     assign lanes[lane].lock_lost = 1'b0;
+    assign lanes[lane].line_valid = line_valid;
   end
 
   // MONITOR
