@@ -1,9 +1,11 @@
 #include "cfec_chain.h"
 
+#include <limits.h>
 #include <stdlib.h>
 #include <string.h>
 
-#define DESKEW_DEPTH 128
+#define READ_MARGIN_MAX 48
+#define LAG_SLACK 8
 
 static void stream_push(cfec_symbol_stream_t *stream, const cfec_soft_symbol_t *symbol,
                         long clock) {
@@ -17,31 +19,48 @@ static void stream_push(cfec_symbol_stream_t *stream, const cfec_soft_symbol_t *
   stream->length++;
 }
 
-static int produce_frame(cfec_chain_t *chain, int flush);
+/* SETTINGS */
+int cfec_skew_limit(const cfec_config_t *config) {
+  return config->modulation == CFEC_16QAM ? 64 : 32;
+}
+
+int cfec_read_margin(const cfec_config_t *config) {
+  if (config->read_margin < 1) return 1;
+  if (config->read_margin > READ_MARGIN_MAX) return READ_MARGIN_MAX;
+  return config->read_margin;
+}
+
+static int frame_clocks(const cfec_chain_t *chain, int cores) {
+  return chain->geometry.overhead_clocks + cfec_data_clocks(cores);
+}
+
+static int lane_enabled(const cfec_chain_t *chain, int p) {
+  return (chain->config.core_enable >> p) & 1;
+}
 
 /* DATAPATH RESET */
-/* Frames whose data had all arrived still leave the design after rst_n falls,
-   so they are finished first. */
 static void restart(cfec_chain_t *chain) {
-  while (chain->synced && produce_frame(chain, 1)) {
-  }
   cfec_tracker_reset(&chain->tracker, chain->n);
   for (int p = 0; p < CFEC_CORES; p++) {
     chain->stream[p].length = 0;
     cfec_aligner_reset(&chain->aligner[p]);
   }
   chain->valid_clock = 0;
-  chain->synced = 0;
-  chain->anchor = -1;
-  chain->predicted_start = -1;
+  chain->read_state = CFEC_READ_SEARCH;
+  chain->epoch++;
+  chain->search_from = 0;
   chain->discontinuity_pending = 1;
+  chain->lost_run = 0;
+  chain->resync_request = 0;
+  chain->read_total = chain->read_produced;
   cfec_decoder_reset(chain->decoder);
   cfec_output_restart(&chain->output);
+  chain->restart_frames = chain->output.frame_total;
   chain->restarts++;
 }
 
 int cfec_chain_init(cfec_chain_t *chain, int n, const cfec_config_t *config) {
-  cfec_decoder_config_t decoder_config = {n, 4, config->gate_enable};
+  cfec_decoder_config_t decoder_config = {n, CFEC_COMMIT_BUDGET, config->gate_enable};
 
   memset(chain, 0, sizeof(*chain));
   chain->n = n;
@@ -52,7 +71,6 @@ int cfec_chain_init(cfec_chain_t *chain, int n, const cfec_config_t *config) {
   chain->decoder = cfec_decoder_new(&decoder_config);
   if (!chain->decoder) return -1;
   if (cfec_output_init(&chain->output, n)) return -1;
-  chain->auto_sync = 1;
   restart(chain);
   chain->restarts = 0;
   chain->in_reset = 1;
@@ -73,143 +91,296 @@ void cfec_chain_free(cfec_chain_t *chain) {
   memset(chain, 0, sizeof(*chain));
 }
 
-/* LANE LOOKUP */
-static const cfec_aligned_frame_t *find_frame(const cfec_aligner_t *aligner, int frame_count) {
+/* LANE RECORDS */
+/* Frame of a count written in the lane's current lock, or -1 */
+static int find_record(const cfec_aligner_t *aligner, int frame_count, long before) {
+  if (aligner->state != CFEC_LOCK) return -1;
   for (int k = aligner->frame_total - 1; k >= 0; k--) {
-    if (aligner->frames[k].frame_count == frame_count) return &aligner->frames[k];
-  }
-  return NULL;
-}
-
-static int lane_enabled(const cfec_chain_t *chain, int p) {
-  return (chain->config.core_enable >> p) & 1;
-}
-
-/* Physical lane that serves logical lane l in a frame, -1 when the lane is
-   missing, duplicated or late */
-static int serving_lane(const cfec_chain_t *chain, int logical, int frame_count, long read_time,
-                        const cfec_aligned_frame_t **record) {
-  int found = -1;
-  for (int p = 0; p < CFEC_CORES; p++) {
-    if (!lane_enabled(chain, p)) continue;
-    const cfec_aligned_frame_t *frame = find_frame(&chain->aligner[p], frame_count);
-    if (!frame || frame->core_id != logical) continue;
-    if (found >= 0) return -1;
-    found = p;
-    *record = frame;
-  }
-  if (found < 0) return -1;
-  if ((*record)->data_clock < 0 || (*record)->data_clock >= read_time) return -1;
-  if (read_time - (*record)->data_clock >= DESKEW_DEPTH) return -1;
-  return found;
-}
-
-/* SYNCHRONIZATION */
-static long latest_write(const cfec_chain_t *chain, int frame_count) {
-  long latest = -1;
-  for (int p = 0; p < CFEC_CORES; p++) {
-    if (!lane_enabled(chain, p)) continue;
-    const cfec_aligned_frame_t *frame = find_frame(&chain->aligner[p], frame_count);
-    if (!frame || frame->core_id < 0) continue;
-    if (frame->data_clock < 0) return -1;
-    if (frame->data_clock > latest) latest = frame->data_clock;
-  }
-  return latest;
-}
-
-/* The model's own start rule: every enabled lane locked with an accepted ID,
-   and the read side starts at the newest frame of the latest lane. */
-static int own_start(const cfec_chain_t *chain) {
-  int start = -1;
-  for (int p = 0; p < CFEC_CORES; p++) {
-    if (!lane_enabled(chain, p)) continue;
-    const cfec_aligner_t *aligner = &chain->aligner[p];
-    if (aligner->state != CFEC_LOCK || aligner->accepted_id < 0 || aligner->frame_total == 0) {
-      return -1;
+    const cfec_aligned_frame_t *frame = &aligner->frames[k];
+    if (frame->lock_epoch != aligner->lock_epoch) return -1;
+    if (frame->frame_count == frame_count && frame->data_clock >= 0 &&
+        frame->data_clock < before) {
+      return k;
     }
-    const cfec_aligned_frame_t *newest = &aligner->frames[aligner->frame_total - 1];
-    if (newest->core_id < 0 || newest->frame_count < 0) return -1;
-    if (start < 0 || newest->frame_count < start) start = newest->frame_count;
   }
-  return start;
+  return -1;
 }
 
-static void try_sync(cfec_chain_t *chain) {
-  int start;
-
-  if (chain->predicted_start < 0) chain->predicted_start = own_start(chain);
-  start = chain->anchor >= 0 ? chain->anchor : (chain->auto_sync ? chain->predicted_start : -1);
-  if (start < 0) return;
-
-  long latest = latest_write(chain, start);
-  if (latest < 0) return;
-  chain->synced = 1;
-  chain->next_frame = start;
-  chain->read_time = latest + chain->config.read_margin;
+/* Valid clock in which data clock d of a frame was complete in the lane, or
+   LONG_MAX when it has not arrived */
+static long data_clock_written(const cfec_chain_t *chain, const cfec_symbol_stream_t *stream,
+                               int modulation, long start, int d) {
+  int per_clock = cfec_symbols_per_clock(&chain->geometry, modulation);
+  long last = start + cfec_overhead_symbols(modulation) + (long)(d + 1) * per_clock - 1;
+  return last < stream->length ? stream->clock[last] : LONG_MAX;
 }
 
-void cfec_chain_anchor(cfec_chain_t *chain, int frame_count) {
-  chain->anchor = frame_count;
-  if (!chain->synced) try_sync(chain);
+static void mark_unlocked(cfec_aligner_t *aligner, int epoch, long clock) {
+  for (int k = aligner->frame_total - 1; k >= 0; k--) {
+    cfec_aligned_frame_t *frame = &aligner->frames[k];
+    if (frame->lock_epoch != epoch || frame->unlocked != LONG_MAX) break;
+    frame->unlocked = clock;
+  }
 }
 
-/* READ SIDE AND INTERLEAVER */
-static int produce_frame(cfec_chain_t *chain, int flush) {
+/* Logical lane mapping of the lanes that are locked now. A duplicate or an
+   ID outside the enabled cores maps nothing. */
+static void map_lanes(cfec_chain_t *chain, int mapped[CFEC_CORES]) {
+  int cores = cfec_config_cores(&chain->config);
+  int users[CFEC_CORES] = {0};
+  int alarm = 0;
+
+  for (int l = 0; l < CFEC_CORES; l++) mapped[l] = -1;
+  for (int p = 0; p < CFEC_CORES; p++) {
+    const cfec_aligner_t *aligner = &chain->aligner[p];
+    if (!lane_enabled(chain, p) || aligner->state != CFEC_LOCK || aligner->accepted_id < 0) continue;
+    if (aligner->accepted_id >= cores) {
+      alarm = 1;
+      continue;
+    }
+    users[aligner->accepted_id]++;
+    mapped[aligner->accepted_id] = p;
+  }
+  for (int l = 0; l < CFEC_CORES; l++) {
+    if (users[l] > 1) {
+      mapped[l] = -1;
+      alarm = 1;
+    }
+  }
+  chain->id_alarms += alarm;
+}
+
+/* APPLY */
+static void apply_config(cfec_chain_t *chain) {
+  const cfec_config_t *next = &chain->pending_config;
+  int changed = next->modulation != chain->config.modulation ||
+                cfec_config_cores(next) != cfec_config_cores(&chain->config);
+
+  chain->config = *next;
+  chain->apply_pending = 0;
+  if (!changed) return;
+  for (int p = 0; p < CFEC_CORES; p++) {
+    cfec_aligner_t *aligner = &chain->aligner[p];
+    if (aligner->state == CFEC_LOCK) mark_unlocked(aligner, aligner->lock_epoch, chain->valid_clock);
+    cfec_aligner_hunt(aligner, chain->stream[p].length);
+  }
+}
+
+void cfec_chain_apply(cfec_chain_t *chain, const cfec_config_t *config) {
+  if (chain->apply_pending) return;
+  chain->pending_config = *config;
+  chain->apply_pending = 1;
+}
+
+void cfec_chain_resync(cfec_chain_t *chain) {
+  if (chain->read_state == CFEC_READ_SYNCED) chain->resync_request = 1;
+}
+
+/* READ SIDE */
+static const cfec_read_frame_t *previous_read(const cfec_chain_t *chain) {
+  return chain->read_total > 0 ? &chain->reads[chain->read_total - 1] : NULL;
+}
+
+/* Late rule and skew overflow, over the frame read at the last boundary */
+static int late_lane_rule(cfec_chain_t *chain, const cfec_read_frame_t *read, long now) {
+  int limit = cfec_skew_limit(&chain->config);
+  int margin = cfec_read_margin(&chain->config);
+  int mapped[CFEC_CORES];
+  long lowest = LONG_MAX;
+  long highest = LONG_MIN;
+  int late = 0;
+
+  map_lanes(chain, mapped);
+  for (int p = 0; p < CFEC_CORES; p++) {
+    const cfec_aligner_t *aligner = &chain->aligner[p];
+    if (!lane_enabled(chain, p)) continue;
+    int k = find_record(aligner, read->frame_count, now);
+    if (k < 0) continue;
+    long lead = read->read_time - aligner->frames[k].data_clock;
+    if (lead < lowest) lowest = lead;
+    if (lead > highest) highest = lead;
+    int is_mapped = 0;
+    for (int l = 0; l < CFEC_CORES; l++) is_mapped |= mapped[l] == p;
+    if (is_mapped && (lead < 1 || lead > margin + limit)) late++;
+  }
+  if (!late) return 0;
+  if (highest - lowest <= limit) return 1;
+  chain->skew_overflows += late;
+  return 0;
+}
+
+/* Sources of a frame read now, and the smallest lead of the served lanes */
+static int decide_sources(cfec_chain_t *chain, cfec_read_frame_t *read, int record[CFEC_CORES],
+                          long *lowest_lead) {
+  int limit = cfec_skew_limit(&chain->config);
+  int margin = cfec_read_margin(&chain->config);
+  int mapped[CFEC_CORES];
+  int served = 0;
+
+  *lowest_lead = LONG_MAX;
+  map_lanes(chain, mapped);
+  for (int l = 0; l < CFEC_CORES; l++) {
+    read->source[l] = -1;
+    record[l] = -1;
+    if (l >= read->cores || mapped[l] < 0) continue;
+    int p = mapped[l];
+    const cfec_aligner_t *aligner = &chain->aligner[p];
+    int k = find_record(aligner, read->frame_count, read->read_time);
+    if (k < 0) continue;
+    const cfec_aligned_frame_t *frame = &aligner->frames[k];
+    long lead = read->read_time - frame->data_clock;
+    if (lead < 1 || lead > margin + limit) continue;
+    read->source[l] = p;
+    read->start[l] = frame->start;
+    read->lane_modulation[l] = frame->modulation;
+    record[l] = k;
+    if (lead < *lowest_lead) *lowest_lead = lead;
+    served++;
+  }
+  return served;
+}
+
+static void start_search(cfec_chain_t *chain) {
+  chain->read_state = CFEC_READ_SEARCH;
+  chain->epoch++;
+  chain->search_from = chain->valid_clock;
+  chain->discontinuity_pending = 1;
+  chain->lost_run = 0;
+  chain->resync_request = 0;
+  chain->resyncs++;
+}
+
+static void push_read(cfec_chain_t *chain, const cfec_read_frame_t *read) {
+  if (chain->read_total == chain->read_capacity) {
+    chain->read_capacity = chain->read_capacity ? 2 * chain->read_capacity : 64;
+    chain->reads = realloc(chain->reads, sizeof(cfec_read_frame_t) * (size_t)chain->read_capacity);
+  }
+  chain->reads[chain->read_total++] = *read;
+}
+
+/* Frame boundary of the read side, before the samples of this clock */
+static void frame_boundary(cfec_chain_t *chain) {
+  long now = chain->valid_clock;
+  const cfec_read_frame_t *previous = previous_read(chain);
+  int resync = chain->resync_request;
+  cfec_read_frame_t read;
+  int record[CFEC_CORES];
+  long lowest_lead;
+
+  /* Rules over the frame just read */
+  if (previous && previous->epoch == chain->epoch) {
+    int served = 0;
+    for (int l = 0; l < CFEC_CORES; l++) served += previous->source[l] >= 0;
+    chain->lost_run = served ? 0 : chain->lost_run + 1;
+    if (chain->lost_run >= cfec_at_least_one(chain->config.lost_frames)) resync = 1;
+    if (late_lane_rule(chain, previous, now)) resync = 1;
+  }
+
+  /* Next frame, read with the lanes as they are now */
+  memset(&read, 0, sizeof(read));
+  read.frame_count = chain->next_frame;
+  read.read_time = now;
+  read.cores = cfec_config_cores(&chain->config);
+  read.modulation = chain->config.modulation;
+  read.reliability_threshold = chain->config.reliability_threshold;
+  read.discontinuity = chain->discontinuity_pending;
+  read.epoch = chain->epoch;
+  int served = decide_sources(chain, &read, record, &lowest_lead);
+
+  /* Lag rule, only with every enabled lane in time and mapped */
+  if (served == read.cores && lowest_lead > cfec_read_margin(&chain->config) + LAG_SLACK) {
+    int enabled = 0;
+    for (int p = 0; p < CFEC_CORES; p++) enabled += lane_enabled(chain, p);
+    if (enabled == served) resync = 1;
+  }
+
+  if (resync) {
+    start_search(chain);
+    if (chain->apply_pending) apply_config(chain);
+    return;
+  }
+
+  for (int l = 0; l < CFEC_CORES; l++) {
+    read.record[l] = record[l];
+    if (read.source[l] < 0 && l < read.cores) chain->substituted_lanes++;
+  }
+  push_read(chain, &read);
+  chain->discontinuity_pending = 0;
+  chain->next_frame = (chain->next_frame + 1) & 0xFFFF;
+  chain->read_time = now + frame_clocks(chain, read.cores);
+  if (chain->apply_pending) apply_config(chain);
+}
+
+/* Frame starts written in this valid clock drive the synchronization */
+static void synchronize(cfec_chain_t *chain) {
+  long now = chain->valid_clock;
+  int limit = cfec_skew_limit(&chain->config);
+
+  for (int p = 0; p < CFEC_CORES; p++) {
+    const cfec_aligner_t *aligner = &chain->aligner[p];
+    if (!lane_enabled(chain, p) || aligner->state != CFEC_LOCK) continue;
+    for (int k = aligner->frame_total - 1; k >= 0; k--) {
+      const cfec_aligned_frame_t *frame = &aligner->frames[k];
+      if (frame->lock_epoch != aligner->lock_epoch) break;
+      if (frame->data_clock >= 0 && frame->data_clock < now) break;
+      if (frame->data_clock != now || frame->frame_count < 0) continue;
+      if (chain->read_state == CFEC_READ_SEARCH && now >= chain->search_from) {
+        chain->read_state = CFEC_READ_WAIT;
+        chain->sync_frame = frame->frame_count;
+        chain->sync_first = now;
+        chain->sync_latest = now;
+      } else if (chain->read_state == CFEC_READ_WAIT && frame->frame_count == chain->sync_frame &&
+                 now - chain->sync_first <= limit) {
+        chain->sync_latest = now;
+      }
+    }
+  }
+
+  if (chain->read_state == CFEC_READ_WAIT && now - chain->sync_first >= limit) {
+    int cores = cfec_config_cores(&chain->config);
+    chain->read_state = CFEC_READ_SYNCED;
+    chain->next_frame = (chain->sync_frame + 1) & 0xFFFF;
+    chain->read_time = chain->sync_latest + frame_clocks(chain, cores) +
+                       cfec_read_margin(&chain->config);
+  }
+}
+
+/* INTERLEAVER AND DECODER */
+static void produce_frame(cfec_chain_t *chain, const cfec_read_frame_t *read) {
   const cfec_geometry_t *geometry = &chain->geometry;
   int n = chain->n;
-  int cores = cfec_config_cores(&chain->config);
-  int modulation = chain->config.modulation;
+  int cores = read->cores;
   int data_clocks = cfec_data_clocks(cores);
   int stream_bits = data_clocks * geometry->trib_bits;
   int rows_per_write = geometry->rows_per_write;
   int frame_bits = CFEC_BLOCKS_PER_FRAME * n * n;
   const cfec_interleave_map_t *map = &chain->map[cores == 3];
-  const cfec_aligned_frame_t *record[CFEC_CORES] = {0};
-  cfec_read_frame_t read;
-  uint8_t *trib_soft;
-  uint8_t *trib_erased;
-  uint8_t *row_soft;
-  uint8_t *row_erased;
+  uint8_t *trib_soft = calloc((size_t)(CFEC_TRIBS * stream_bits), 1);
+  uint8_t *trib_erased = calloc((size_t)(CFEC_TRIBS * stream_bits), 1);
+  uint8_t *row_soft = malloc((size_t)frame_bits);
+  uint8_t *row_erased = malloc((size_t)frame_bits);
   uint8_t hard[16 * CFEC_MAX_N_FRONT];
   uint8_t reliable[16 * CFEC_MAX_N_FRONT];
 
-  /* Wait until every lane that can be in time has written the whole frame */
-  if (!flush && chain->valid_clock < chain->read_time + data_clocks + 2) return 0;
-
-  memset(&read, 0, sizeof(read));
-  read.frame_count = chain->next_frame;
-  read.read_time = chain->read_time;
-  read.discontinuity = chain->discontinuity_pending;
-  for (int l = 0; l < CFEC_CORES; l++) {
-    read.source[l] = l < cores ? serving_lane(chain, l, read.frame_count, read.read_time,
-                                              &record[l])
-                               : -1;
-    if (l < cores && read.source[l] < 0) chain->substituted_lanes++;
-  }
-  if (flush) {
-    uint8_t soft[CFEC_MAX_N_FRONT * CFEC_MAX_N_FRONT / 64];
-    int erased[CFEC_MAX_N_FRONT * CFEC_MAX_N_FRONT / 64];
-    for (int l = 0; l < cores; l++) {
-      if (read.source[l] >= 0 &&
-          cfec_frame_data_clock(geometry, modulation, &chain->stream[read.source[l]],
-                                record[l]->start, data_clocks - 1, soft, erased) != 0) {
-        return 0;
-      }
-    }
-  }
-
   /* Tributary streams */
-  trib_soft = calloc((size_t)(CFEC_TRIBS * stream_bits), 1);
-  trib_erased = calloc((size_t)(CFEC_TRIBS * stream_bits), 1);
-  row_soft = malloc((size_t)frame_bits);
-  row_erased = malloc((size_t)frame_bits);
   for (int l = 0; l < cores; l++) {
     uint8_t soft[CFEC_MAX_N_FRONT * CFEC_MAX_N_FRONT / 64];
     int erased[CFEC_MAX_N_FRONT * CFEC_MAX_N_FRONT / 64];
+    int p = read->source[l];
+    long unlocked = LONG_MAX;
+    if (p >= 0) {
+      int k = read->record[l];
+      if (k >= 0 && k < chain->aligner[p].frame_total) unlocked = chain->aligner[p].frames[k].unlocked;
+    }
     for (int d = 0; d < data_clocks; d++) {
-      int have = read.source[l] >= 0 &&
-                 cfec_frame_data_clock(geometry, modulation, &chain->stream[read.source[l]],
-                                       record[l]->start, d, soft, erased) == 0;
+      int have = 0;
+      if (p >= 0) {
+        const cfec_symbol_stream_t *stream = &chain->stream[p];
+        long written = data_clock_written(chain, stream, read->lane_modulation[l], read->start[l], d);
+        have = written < unlocked &&
+               cfec_frame_data_clock(geometry, read->lane_modulation[l], stream, read->start[l], d,
+                                     soft, erased) == 0;
+      }
       for (int b = 0; b < geometry->core_bits; b++) {
         int t = 2 * l + b / geometry->trib_bits;
         int k = t * stream_bits + d * geometry->trib_bits + b % geometry->trib_bits;
@@ -233,14 +404,13 @@ static int produce_frame(cfec_chain_t *chain, int flush) {
     cfec_row_write_t write;
     cfec_drained_block_t block;
 
-    cfec_soft_to_marks(row_soft + first * n, count, chain->config.reliability_threshold, hard,
-                       reliable);
+    cfec_soft_to_marks(row_soft + first * n, count, read->reliability_threshold, hard, reliable);
     memset(&write, 0, sizeof(write));
     write.write_index = write_index % 16;
     write.block_start = write_index % 16 == 0;
     write.frame_start = write_index == 0;
-    write.discontinuity = write_index == 0 && read.discontinuity;
-    write.user = (read.frame_count << 4) | ((cores == 3) << 3) | (write_index / 16);
+    write.discontinuity = write_index == 0 && read->discontinuity;
+    write.user = (read->frame_count << 4) | ((cores == 3) << 3) | (write_index / 16);
     write.hard = hard;
     write.reliable = reliable;
     for (int i = 0; i < count; i++) write.erased |= row_erased[first * n + i];
@@ -256,24 +426,9 @@ static int produce_frame(cfec_chain_t *chain, int flush) {
   free(trib_erased);
   free(row_soft);
   free(row_erased);
-
-  if (chain->read_total == chain->read_capacity) {
-    chain->read_capacity = chain->read_capacity ? 2 * chain->read_capacity : 64;
-    chain->reads = realloc(chain->reads, sizeof(cfec_read_frame_t) * (size_t)chain->read_capacity);
-  }
-  chain->reads[chain->read_total++] = read;
-  chain->discontinuity_pending = 0;
-  chain->next_frame = (chain->next_frame + 1) & 0xFFFF;
-  chain->read_time += chain->geometry.overhead_clocks + data_clocks;
-  return 1;
 }
 
 /* CLOCK */
-void cfec_chain_apply(cfec_chain_t *chain, const cfec_config_t *config) {
-  chain->pending_config = *config;
-  chain->apply_pending = 1;
-}
-
 void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t *in) {
   cfec_soft_symbol_t soft[CFEC_CORES][CFEC_MAX_LANES / 2];
 
@@ -284,27 +439,44 @@ void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t
   }
   chain->in_reset = 0;
 
-  /* Apply waits for the read side's frame boundary */
-  if (chain->apply_pending && (!chain->synced || chain->valid_clock >= chain->read_time)) {
-    chain->config = chain->pending_config;
-    chain->apply_pending = 0;
+  /* Apply in the next clock while the read side is not synchronized */
+  if (chain->apply_pending && chain->read_state != CFEC_READ_SYNCED) apply_config(chain);
+  if (!in->valid) return;
+
+  if (chain->read_state == CFEC_READ_SYNCED && chain->valid_clock == chain->read_time) {
+    frame_boundary(chain);
   }
 
-  if (in->valid) {
+  /* Combiner, tracker and aligners */
+  {
     int symbols = cfec_symbols_per_clock(&chain->geometry, chain->config.modulation);
     cfec_tracker_clock(&chain->tracker, &chain->config, in->strobe, in->factor, in->in_i,
                        in->in_q, soft);
     for (int p = 0; p < CFEC_CORES; p++) {
+      cfec_aligner_t *aligner = &chain->aligner[p];
+      int was_locked = aligner->state == CFEC_LOCK;
+      int epoch = aligner->lock_epoch;
       if (!lane_enabled(chain, p)) continue;
-      for (int i = 0; i < symbols; i++) stream_push(&chain->stream[p], &soft[p][i], chain->valid_clock);
-      cfec_aligner_advance(&chain->aligner[p], &chain->config, &chain->geometry, &chain->stream[p]);
+      for (int i = 0; i < symbols; i++) {
+        stream_push(&chain->stream[p], &soft[p][i], chain->valid_clock);
+      }
+      cfec_aligner_advance(aligner, &chain->config, &chain->geometry, &chain->stream[p]);
+      if (was_locked && (aligner->state != CFEC_LOCK || aligner->lock_epoch != epoch)) {
+        mark_unlocked(aligner, epoch, chain->valid_clock);
+      }
     }
-    chain->valid_clock++;
   }
 
-  if (!chain->synced) try_sync(chain);
-  while (chain->synced && produce_frame(chain, 0)) {
+  if (chain->read_state != CFEC_READ_SYNCED) synchronize(chain);
+
+  /* A frame goes to the interleaver once its last data clock has been read */
+  while (chain->read_produced < chain->read_total) {
+    const cfec_read_frame_t *read = &chain->reads[chain->read_produced];
+    if (chain->valid_clock < read->read_time + cfec_data_clocks(read->cores) - 1) break;
+    produce_frame(chain, read);
+    chain->read_produced++;
   }
+  chain->valid_clock++;
 }
 
 int cfec_chain_frames(const cfec_chain_t *chain) { return chain->output.frame_total; }

@@ -12,12 +12,21 @@
 extern "C" {
 #endif
 
+enum { CFEC_READ_SEARCH = 0, CFEC_READ_WAIT = 1, CFEC_READ_SYNCED = 2 };
+
 /* Deskew read side, one entry per frame read */
 typedef struct cfec_read_frame {
   int frame_count;
-  int source[CFEC_CORES];   /* physical lane serving each logical lane, -1 erased */
+  int cores;
+  int modulation;
+  int reliability_threshold;
   int discontinuity;
+  int epoch;                 /* synchronization the frame belongs to */
   long read_time;
+  int source[CFEC_CORES];    /* physical lane serving each logical lane, -1 substituted */
+  int record[CFEC_CORES];    /* aligner frame record of the served lane */
+  long start[CFEC_CORES];    /* symbol of the served frame in its lane's stream */
+  int lane_modulation[CFEC_CORES];
 } cfec_read_frame_t;
 
 typedef struct cfec_chain {
@@ -35,24 +44,34 @@ typedef struct cfec_chain {
   cfec_symbol_stream_t stream[CFEC_CORES];
   cfec_aligner_t aligner[CFEC_CORES];
 
-  /* Deskew read side */
-  int auto_sync;                /* take the start frame from the model's own rule */
-  int synced;
-  int anchor;                   /* start frame given from outside, -1 none */
-  int predicted_start;          /* start frame by the model's own rule, -1 not yet */
+  /* Deskew read side, timed in valid clocks */
+  int read_state;
+  int epoch;
+  long search_from;
+  int sync_frame;               /* frame F of a synchronization */
+  long sync_first;              /* valid clock of the first start of F */
+  long sync_latest;             /* latest start of F within the skew limit */
+  long read_time;               /* read time of next_frame */
   int next_frame;
-  long read_time;
   int discontinuity_pending;
-  cfec_read_frame_t *reads;
+  int lost_run;
+  int resync_request;
+  cfec_read_frame_t *reads;     /* every frame read since the model started */
   int read_total;
   int read_capacity;
+  int read_produced;            /* reads whose rows went to the decoder */
+
+  /* Events */
   long substituted_lanes;
   long skew_overflows;
+  long resyncs;
+  long id_alarms;
 
   /* Window decoder and output */
   cfec_decoder_model_t *decoder;
   cfec_output_model_t output;
   long restarts;
+  int restart_frames;           /* stream frames finished before the last rst_n */
 } cfec_chain_t;
 
 int cfec_chain_init(cfec_chain_t *chain, int n, const cfec_config_t *config);
@@ -61,11 +80,15 @@ void cfec_chain_free(cfec_chain_t *chain);
 /* One clock as the top samples it */
 void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t *in);
 
-/* Start the read side at a given frame count after rst_n */
-void cfec_chain_anchor(cfec_chain_t *chain, int frame_count);
-
 /* Shadow set moved to the active set at the next read-side frame boundary */
 void cfec_chain_apply(cfec_chain_t *chain, const cfec_config_t *config);
+
+/* CTRL.RESYNC */
+void cfec_chain_resync(cfec_chain_t *chain);
+
+/* Skew limit in valid clocks and the clamped read margin of a configuration */
+int cfec_skew_limit(const cfec_config_t *config);
+int cfec_read_margin(const cfec_config_t *config);
 
 /* Frames of the stream finished so far */
 int cfec_chain_frames(const cfec_chain_t *chain);

@@ -63,6 +63,10 @@ void cfec_case_defaults(cfec_case_t *spec) {
   spec->dead_port = -1;
   spec->slip_port = -1;
   spec->switch_frame = -1;
+  spec->spoil_core = -1;
+  spec->stall_frame = -1;
+  spec->apply_frame = -1;
+  spec->tready_low_clock = -1;
   spec->datapath_reset_clock = -1;
   spec->interface_reset_clock = -1;
   cfec_config_reset(&spec->config);
@@ -124,6 +128,18 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     else if (!strcmp(key, "datapath_reset_clock")) spec->datapath_reset_clock = number;
     else if (!strcmp(key, "interface_reset_clock")) spec->interface_reset_clock = number;
     else if (!strcmp(key, "expect_truncation")) spec->expect_truncation = number;
+    else if (!strcmp(key, "spoil_core")) spec->spoil_core = number;
+    else if (!strcmp(key, "stall_frame")) spec->stall_frame = number;
+    else if (!strcmp(key, "stall_block")) spec->stall_block = number;
+    else if (!strcmp(key, "spoil_first")) spec->spoil_first = number;
+    else if (!strcmp(key, "spoil_last")) spec->spoil_last = number;
+    else if (!strcmp(key, "apply_frame")) spec->apply_frame = number;
+    else if (!strcmp(key, "apply_mode")) spec->apply_mode = number;
+    else if (!strcmp(key, "tready_low_clock")) spec->tready_low_clock = number;
+    else if (!strcmp(key, "tready_low_clocks")) spec->tready_low_clocks = number;
+    else if (!strcmp(key, "target3")) spec->target3 = number;
+    else if (!strcmp(key, "expect_flagged")) spec->expect_flagged = number;
+    else if (!strcmp(key, "expect_resyncs")) spec->expect_resyncs = number;
     else if (!strcmp(key, "core_en")) config->core_enable = number;
     else if (!strcmp(key, "gate_en")) config->gate_enable = number;
     else if (!strcmp(key, "aw_tol")) config->aw_tolerance = number;
@@ -154,6 +170,7 @@ static void stream_reserve(cfec_tx_stream_t *stream, long length) {
   while (stream->capacity < length) stream->capacity = stream->capacity ? 2 * stream->capacity : 65536;
   stream->symbol = realloc(stream->symbol, (size_t)stream->capacity);
   stream->modulation = realloc(stream->modulation, (size_t)stream->capacity);
+  stream->weak = realloc(stream->weak, (size_t)stream->capacity);
   stream->emitted = realloc(stream->emitted, sizeof(int32_t) * (size_t)stream->capacity);
 }
 
@@ -179,6 +196,8 @@ static void generate_frame(cfec_channel_t *channel) {
   const cfec_interleave_map_t *map = &channel->map[cores == 3];
   uint8_t *rows = malloc((size_t)(CFEC_BLOCKS_PER_FRAME * n * n));
   uint8_t *trib_stream = malloc((size_t)(CFEC_TRIBS * data_clocks * geometry->trib_bits));
+  uint8_t *row_weak = calloc((size_t)(CFEC_BLOCKS_PER_FRAME * n * n), 1);
+  uint8_t *trib_weak = malloc((size_t)(CFEC_TRIBS * data_clocks * geometry->trib_bits));
   cfec_tx_frame_t *frame;
 
   if (channel->frame_total == channel->frame_capacity) {
@@ -204,10 +223,26 @@ static void generate_frame(cfec_channel_t *channel) {
     channel->have_previous = 1;
   }
 
+  /* Stall pattern: every row and column through the grid holds three errors,
+     sent weak so that no reliability mark protects them */
+  if (f == spec->stall_frame) {
+    static const int grid_rows[3] = {3, 11, 19};
+    static const int grid_columns[3] = {2, 9, 14};
+    for (int i = 0; i < 3; i++) {
+      for (int j = 0; j < 3; j++) {
+        int position = (spec->stall_block * n + grid_rows[i]) * n + grid_columns[j];
+        rows[position] ^= 1;
+        row_weak[position] = 1;
+      }
+    }
+  }
+
   /* Interleaver inverse into tributary streams */
   int stream_bits = data_clocks * geometry->trib_bits;
   for (int position = 0; position < CFEC_BLOCKS_PER_FRAME * n * n; position++) {
-    trib_stream[map->tributary[position] * stream_bits + map->index[position]] = rows[position];
+    int k = map->tributary[position] * stream_bits + map->index[position];
+    trib_stream[k] = rows[position];
+    trib_weak[k] = row_weak[position];
   }
 
   /* Framing and mapping per logical core */
@@ -219,6 +254,7 @@ static void generate_frame(cfec_channel_t *channel) {
     stream_reserve(stream, base + frame_symbols);
     symbols = stream->symbol + base;
     memset(symbols, 0, (size_t)frame_symbols);
+    memset(stream->weak + base, 0, (size_t)frame_symbols);
     memset(stream->modulation + base, modulation, (size_t)frame_symbols);
     for (long s = 0; s < frame_symbols; s++) stream->emitted[base + s] = -1;
     stream->length = base + frame_symbols;
@@ -231,7 +267,12 @@ static void generate_frame(cfec_channel_t *channel) {
       continue;
     }
 
-    put_overhead_word(symbols, CFEC_ALIGN_WORD);
+    /* A spoiled word differs in its first 16 bits, beyond any tolerance in use */
+    if (core == spec->spoil_core && f >= spec->spoil_first && f <= spec->spoil_last) {
+      put_overhead_word(symbols, CFEC_ALIGN_WORD ^ 0xFFFFull);
+    } else {
+      put_overhead_word(symbols, CFEC_ALIGN_WORD);
+    }
     put_overhead_word(symbols + 16, cfec_marker_encode(core, modulation, cores == 3, f));
 
     for (int d = 0; d < data_clocks; d++) {
@@ -240,16 +281,18 @@ static void generate_frame(cfec_channel_t *channel) {
         int polarization = b / geometry->trib_bits;
         int j = b % geometry->trib_bits;
         int symbol, component, bit;
-        int value = trib_stream[(2 * core + polarization) * stream_bits +
-                                d * geometry->trib_bits + j];
+        int k = (2 * core + polarization) * stream_bits + d * geometry->trib_bits + j;
         cfec_clock_word_position(geometry, modulation, b, &symbol, &component, &bit);
-        clock_symbols[symbol] |= (uint8_t)(value << (2 * component + bit));
+        clock_symbols[symbol] |= (uint8_t)(trib_stream[k] << (2 * component + bit));
+        stream->weak[base + overhead + d * per_clock + symbol] |= (uint8_t)(trib_weak[k] << component);
       }
     }
   }
 
   free(rows);
   free(trib_stream);
+  free(row_weak);
+  free(trib_weak);
 }
 
 /* SETUP */
@@ -291,6 +334,7 @@ void cfec_channel_free(cfec_channel_t *channel) {
   for (int c = 0; c < CFEC_CORES; c++) {
     free(channel->stream[c].symbol);
     free(channel->stream[c].modulation);
+    free(channel->stream[c].weak);
     free(channel->stream[c].emitted);
   }
   cfec_interleave_map_free(&channel->map[0]);
@@ -421,8 +465,12 @@ void cfec_channel_next(cfec_channel_t *channel, cfec_channel_clock_t *out) {
       long index = channel->pointer[p] + i;
       int bits = index >= 0 ? stream->symbol[index]
                             : (int)(cfec_random_next(&channel->line_random) & 0x55);
+      int weak = index >= 0 ? stream->weak[index] : 0;
       int components[4];
-      for (int j = 0; j < 4; j++) components[j] = level(modulation, (bits >> (2 * j)) & 3);
+      for (int j = 0; j < 4; j++) {
+        components[j] = level(modulation, (bits >> (2 * j)) & 3);
+        if ((weak >> j) & 1) components[j] /= 8;
+      }
       clean_i[p][i] = components[0];
       clean_q[p][i] = components[1];
       clean_i[p][half + i] = components[2];

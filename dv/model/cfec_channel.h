@@ -46,12 +46,24 @@ typedef struct cfec_case {
   int switch_frame;            /* transmitter frame that takes the new mode */
   int switch_modulation;
   int switch_cores;
+  int spoil_core;              /* logical core whose alignment words are spoiled */
+  int spoil_first;             /* first and last transmitter frame spoiled */
+  int spoil_last;
+  int stall_frame;             /* transmitter frame and block with a 3 by 3 error grid */
+  int stall_block;
 
   /* Testbench controls */
   int backpressure_percent;
   long datapath_reset_clock;
   long interface_reset_clock;
   int expect_truncation;
+  int apply_frame;             /* CFG_MODE write and apply before the read side takes this frame */
+  int apply_mode;
+  long tready_low_clock;
+  long tready_low_clocks;
+  int target3;                 /* measure and check the activity target */
+  int expect_flagged;
+  int expect_resyncs;
   cfec_config_t config;
 } cfec_case_t;
 
@@ -69,6 +81,7 @@ typedef struct cfec_tx_frame {
 typedef struct cfec_tx_stream {
   uint8_t *symbol;             /* packed b0/b1 of the four components */
   uint8_t *modulation;
+  uint8_t *weak;               /* components sent at low amplitude, one bit each */
   int32_t *emitted;            /* clock of first emission, -1 before */
   long length;
   long capacity;

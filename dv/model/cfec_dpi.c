@@ -10,6 +10,7 @@ static cfec_case_t dpi_case;
 static cfec_channel_t dpi_channel;
 static cfec_chain_t dpi_chain;
 static int dpi_open;
+static int dpi_hold;
 
 static void put_bits(svBitVecVal *vector, int first, int width, unsigned value) {
   for (int k = 0; k < width; k++) {
@@ -31,7 +32,6 @@ int cfec_dpi_open(const char *path, int n) {
   }
   if (cfec_channel_init(&dpi_channel, &dpi_case)) return -1;
   if (cfec_chain_init(&dpi_chain, n, &dpi_case.config)) return -1;
-  dpi_chain.auto_sync = 0;
   dpi_open = 1;
   return 0;
 }
@@ -45,6 +45,13 @@ long long cfec_dpi_case(const char *key) {
   if (!strcmp(key, "interface_reset_clock")) return dpi_case.interface_reset_clock;
   if (!strcmp(key, "expect_truncation")) return dpi_case.expect_truncation;
   if (!strcmp(key, "noiseless")) return dpi_case.noiseless;
+  if (!strcmp(key, "apply_frame")) return dpi_case.apply_frame;
+  if (!strcmp(key, "apply_mode")) return dpi_case.apply_mode;
+  if (!strcmp(key, "tready_low_clock")) return dpi_case.tready_low_clock;
+  if (!strcmp(key, "tready_low_clocks")) return dpi_case.tready_low_clocks;
+  if (!strcmp(key, "target3")) return dpi_case.target3;
+  if (!strcmp(key, "expect_flagged")) return dpi_case.expect_flagged;
+  if (!strcmp(key, "expect_resyncs")) return dpi_case.expect_resyncs;
   if (!strcmp(key, "cfg_mode")) {
     return config->modulation | (config->core_enable << 4) | (config->gate_enable << 8);
   }
@@ -68,7 +75,8 @@ void cfec_dpi_clock(int rst_n, svBit *valid, svBit *strobe, svBitVecVal *in_i, s
   cfec_channel_clock_t in;
   int lanes = dpi_chain.geometry.lanes;
 
-  cfec_channel_next(&dpi_channel, &in);
+  if (dpi_hold) memset(&in, 0, sizeof(in));
+  else cfec_channel_next(&dpi_channel, &in);
   if (!rst_n) cfec_channel_restart_groups(&dpi_channel);
   cfec_chain_clock(&dpi_chain, rst_n, &in);
 
@@ -137,14 +145,63 @@ int cfec_dpi_identify(const svBitVecVal *data) {
   return best;
 }
 
-/* Start the read side at a frame. Returns the stream index of that frame. */
-int cfec_dpi_anchor(int frame_count) {
-  int index = cfec_chain_frames(&dpi_chain);
-  cfec_chain_anchor(&dpi_chain, frame_count);
-  return index;
+/* Input held idle, as at the end of a run before the counters are read */
+void cfec_dpi_hold(int on) { dpi_hold = on; }
+
+void cfec_dpi_resync(void) { cfec_chain_resync(&dpi_chain); }
+
+/* presetn puts the shadow and the active set back to their reset values */
+void cfec_dpi_interface_reset(void) {
+  cfec_config_reset(&dpi_chain.config);
+  dpi_chain.apply_pending = 0;
 }
 
-int cfec_dpi_predicted_start(void) { return dpi_chain.predicted_start; }
+/* READ SIDE */
+/* Stream frames finished before the last rst_n */
+int cfec_dpi_restart_frames(void) { return dpi_chain.restart_frames; }
+
+/* Valid clocks since rst_n, and the next frame boundary of the read side
+   (-1 while it synchronizes) */
+long long cfec_dpi_valid_clock(void) { return dpi_chain.valid_clock; }
+
+int cfec_dpi_next_frame(void) {
+  return dpi_chain.read_state == CFEC_READ_SYNCED ? dpi_chain.next_frame : -1;
+}
+
+/* STATUS as the model sees it now: [1] synced, [7:4] locked, [11:8] fault of
+   enabled cores, [23:16] accepted IDs. mask gets the bits that are defined. */
+int cfec_dpi_status(int *mask) {
+  int status = 0;
+  int defined = 0x0FF2;
+  int enable = dpi_chain.config.core_enable;
+  status |= (dpi_chain.read_state == CFEC_READ_SYNCED) << 1;
+  for (int p = 0; p < CFEC_CORES; p++) {
+    const cfec_aligner_t *aligner = &dpi_chain.aligner[p];
+    if (aligner->state == CFEC_LOCK) status |= 1 << (4 + p);
+    if (dpi_chain.tracker.core[p].faulted && ((enable >> p) & 1)) status |= 1 << (8 + p);
+    if (aligner->state == CFEC_LOCK && aligner->accepted_id >= 0) {
+      status |= (aligner->accepted_id & 3) << (16 + 2 * p);
+      defined |= 3 << (16 + 2 * p);
+    }
+  }
+  *mask = defined;
+  return status;
+}
+
+long long cfec_dpi_next_boundary(void) {
+  return dpi_chain.read_state == CFEC_READ_SYNCED ? dpi_chain.read_time : -1;
+}
+
+/* Read-side events: 0 resyncs, 1 skew overflows, 2 substituted lanes, 3 frames read */
+long long cfec_dpi_event(int which) {
+  switch (which) {
+    case 0: return dpi_chain.resyncs;
+    case 1: return dpi_chain.skew_overflows;
+    case 2: return dpi_chain.substituted_lanes;
+    case 3: return dpi_chain.read_total;
+    default: return -1;
+  }
+}
 
 /* EXPECTED STREAM */
 int cfec_dpi_frames(void) { return cfec_chain_frames(&dpi_chain); }

@@ -1,5 +1,6 @@
 #include "cfec_front_model.h"
 
+#include <limits.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -128,6 +129,8 @@ void cfec_config_reset(cfec_config_t *config) {
   config->fault_exit = 8;
 }
 
+int cfec_at_least_one(int count) { return count < 1 ? 1 : count; }
+
 int cfec_config_cores(const cfec_config_t *config) {
   int cores = 0;
   for (int c = 0; c < CFEC_CORES; c++) cores += (config->core_enable >> c) & 1;
@@ -180,6 +183,7 @@ void cfec_tracker_reset(cfec_tracker_t *tracker, int n) {
     tracker->trib[t].ewma_history[0] = EWMA_RESET;
     tracker->trib[t].ewma_history[1] = EWMA_RESET;
     tracker->trib[t].factor = 64;
+    tracker->trib[t].effective_variance = (int)((EWMA_RESET * 64) >> 14);
   }
 }
 
@@ -205,14 +209,14 @@ static void close_group(cfec_tracker_t *tracker, const cfec_config_t *config) {
     cfec_tracker_core_t *core = &tracker->core[c];
     if (!core->faulted) {
       core->bad_run = bad[c] ? core->bad_run + 1 : 0;
-      if (core->bad_run >= config->fault_enter) {
+      if (core->bad_run >= cfec_at_least_one(config->fault_enter)) {
         core->faulted = 1;
         core->good_run = 0;
         tracker->fault_events++;
       }
     } else {
       core->good_run = bad[c] ? 0 : core->good_run + 1;
-      if (core->good_run >= config->fault_exit) {
+      if (core->good_run >= cfec_at_least_one(config->fault_exit)) {
         core->faulted = 0;
         core->bad_run = 0;
       }
@@ -221,13 +225,15 @@ static void close_group(cfec_tracker_t *tracker, const cfec_config_t *config) {
     core->pending[0] = core->faulted;
   }
   tracker->group_clocks = 0;
+  tracker->in_group = 0;
 }
 
-/* Thresholds and erasure of a new group from the state two groups back. Right
+/* Variance and erasure of a new group from the state two groups back. Right
    after rst_n the history holds the reset values. */
-static void open_group(cfec_tracker_t *tracker, const cfec_config_t *config, const int *factor) {
+static void open_group(cfec_tracker_t *tracker, const int *factor) {
   tracker->group++;
   tracker->group_clocks = 0;
+  tracker->in_group = 1;
   for (int t = 0; t < CFEC_TRIBS; t++) {
     cfec_tracker_trib_t *trib = &tracker->trib[t];
     int clamped = factor[t] < 16 ? 16 : factor[t];
@@ -237,7 +243,6 @@ static void open_group(cfec_tracker_t *tracker, const cfec_config_t *config, con
     if (variance < 0) variance = 0;
     trib->factor = clamped;
     trib->effective_variance = (int)variance;
-    cfec_thresholds(config->modulation, (int)variance, trib->thresholds, trib->sign_thresholds);
   }
   for (int c = 0; c < CFEC_CORES; c++) {
     tracker->core[c].erase = tracker->group >= 2 ? tracker->core[c].pending[1] : 0;
@@ -269,14 +274,20 @@ void cfec_tracker_clock(cfec_tracker_t *tracker, const cfec_config_t *config, in
 
   /* Group boundaries */
   if (strobe) {
-    if (tracker->group >= 0 && tracker->group_clocks > 0) close_group(tracker, config);
-    open_group(tracker, config, factor);
+    if (tracker->in_group) close_group(tracker, config);
+    open_group(tracker, factor);
+  }
+
+  /* Thresholds follow the modulation of the clock */
+  for (int t = 0; t < CFEC_TRIBS; t++) {
+    cfec_tracker_trib_t *trib = &tracker->trib[t];
+    cfec_thresholds(config->modulation, trib->effective_variance, trib->thresholds,
+                    trib->sign_thresholds);
   }
 
   /* Soft bits */
   for (int c = 0; c < CFEC_CORES; c++) {
-    int enabled = (config->core_enable >> c) & 1;
-    int erase = tracker->core[c].erase || !enabled;
+    int erase = tracker->core[c].erase;
 
     for (int i = 0; i < symbols; i++) {
       int sample[4] = {in_i[c][i], in_q[c][i], in_i[c][half + i], in_q[c][half + i]};
@@ -297,11 +308,10 @@ void cfec_tracker_clock(cfec_tracker_t *tracker, const cfec_config_t *config, in
     }
   }
 
-  /* Decision-error sums on the fixed subset */
-  if (tracker->group >= 0) {
+  /* Decision-error sums on the fixed subset, every core */
+  if (tracker->in_group) {
     int lanes[2] = {0, geometry->lanes / 8};
     for (int c = 0; c < CFEC_CORES; c++) {
-      if (!((config->core_enable >> c) & 1)) continue;
       for (int k = 0; k < 2; k++) {
         track_sample(tracker, config, 2 * c, in_i[c][lanes[k]]);
         track_sample(tracker, config, 2 * c, in_q[c][lanes[k]]);
@@ -325,6 +335,18 @@ void cfec_aligner_reset(cfec_aligner_t *aligner) {
   aligner->state = CFEC_HUNT;
   aligner->candidate_id = -1;
   aligner->accepted_id = -1;
+}
+
+void cfec_aligner_hunt(cfec_aligner_t *aligner, long position) {
+  if (aligner->state == CFEC_LOCK) aligner->lock_lost_events++;
+  aligner->state = CFEC_HUNT;
+  aligner->position = position;
+  aligner->count = 0;
+  aligner->misses = 0;
+  aligner->candidate_id = -1;
+  aligner->candidate_run = 0;
+  aligner->accepted_id = -1;
+  aligner->have_count = 0;
 }
 
 void cfec_aligner_free(cfec_aligner_t *aligner) {
@@ -371,7 +393,7 @@ static void record_frame(cfec_aligner_t *aligner, const cfec_config_t *config,
       aligner->candidate_id = id;
       aligner->candidate_run = 1;
     }
-    if (aligner->candidate_run >= config->id_persist) aligner->accepted_id = id;
+    if (aligner->candidate_run >= cfec_at_least_one(config->id_persist)) aligner->accepted_id = id;
   } else {
     aligner->frame_count = aligner->have_count ? (aligner->frame_count + 1) & 0xFFFF : -1;
     aligner->candidate_run = 0;
@@ -384,6 +406,8 @@ static void record_frame(cfec_aligner_t *aligner, const cfec_config_t *config,
   }
   frame = &aligner->frames[aligner->frame_total++];
   frame->start = start;
+  frame->unlocked = LONG_MAX;
+  frame->modulation = modulation;
   frame->frame_count = aligner->frame_count;
   frame->core_id = aligner->accepted_id;
   frame->lock_epoch = aligner->lock_epoch;
@@ -417,7 +441,7 @@ void cfec_aligner_advance(cfec_aligner_t *aligner, const cfec_config_t *config,
         aligner->count = 1;
         aligner->expected = at + frame_length;
         aligner->state = CFEC_CHECK;
-        if (aligner->count >= config->lock_count) {
+        if (aligner->count >= cfec_at_least_one(config->lock_count)) {
           aligner->state = CFEC_LOCK;
           aligner->misses = 0;
           aligner->lock_epoch++;
@@ -429,7 +453,7 @@ void cfec_aligner_advance(cfec_aligner_t *aligner, const cfec_config_t *config,
     } else if (aligner->state == CFEC_CHECK) {
       if (match) {
         aligner->count++;
-        if (aligner->count >= config->lock_count) {
+        if (aligner->count >= cfec_at_least_one(config->lock_count)) {
           aligner->state = CFEC_LOCK;
           aligner->misses = 0;
           aligner->lock_epoch++;
@@ -442,14 +466,8 @@ void cfec_aligner_advance(cfec_aligner_t *aligner, const cfec_config_t *config,
       }
     } else {
       aligner->misses = match ? 0 : aligner->misses + 1;
-      if (aligner->misses >= config->unlock_count) {
-        aligner->state = CFEC_HUNT;
-        aligner->position = at + 1;
-        aligner->candidate_id = -1;
-        aligner->candidate_run = 0;
-        aligner->accepted_id = -1;
-        aligner->have_count = 0;
-        aligner->lock_lost_events++;
+      if (aligner->misses >= cfec_at_least_one(config->unlock_count)) {
+        cfec_aligner_hunt(aligner, at + 1);
       } else {
         record_frame(aligner, config, geometry, stream, at);
         aligner->expected = at + frame_length;

@@ -84,6 +84,9 @@ typedef struct cfec_config {
 void cfec_config_reset(cfec_config_t *config);
 int cfec_config_cores(const cfec_config_t *config);
 
+/* A count field of zero acts as one */
+int cfec_at_least_one(int count);
+
 /* COMBINER AND TRACKER */
 typedef struct cfec_tracker_trib {
   int64_t ewma;          /* E, 8 fraction bits */
@@ -106,6 +109,7 @@ typedef struct cfec_tracker_core {
 typedef struct cfec_tracker {
   cfec_geometry_t geometry;
   int group;             /* current group, -1 before the first strobe */
+  int in_group;          /* valid clocks count only inside a group */
   int group_clocks;
   cfec_tracker_trib_t trib[CFEC_TRIBS];
   cfec_tracker_core_t core[CFEC_CORES];
@@ -142,6 +146,8 @@ enum { CFEC_HUNT = 0, CFEC_CHECK = 1, CFEC_LOCK = 2 };
 typedef struct cfec_aligned_frame {
   long start;            /* symbol index of the frame start in the core stream */
   long data_clock;       /* input clock in which data clock 0 completes */
+  long unlocked;         /* valid clock in which the lane left lock, LONG_MAX while locked */
+  int modulation;        /* active when the frame was found */
   int frame_count;
   int core_id;           /* accepted ID after this frame's marker, -1 none */
   int lock_epoch;        /* increments at every lock */
@@ -174,6 +180,9 @@ typedef struct cfec_symbol_stream {
 } cfec_symbol_stream_t;
 
 void cfec_aligner_reset(cfec_aligner_t *aligner);
+
+/* Back to hunt at once, as on a change of modulation or core count */
+void cfec_aligner_hunt(cfec_aligner_t *aligner, long position);
 void cfec_aligner_free(cfec_aligner_t *aligner);
 
 /* Test every frame offset whose 32 overhead symbols are in the stream */

@@ -8,6 +8,7 @@
 static int usage(void) {
   fprintf(stderr,
           "usage: cfec_model run CASE [CLOCKS]\n"
+          "       cfec_model trace CASE [CLOCKS]\n"
           "       cfec_model combiner OUT [COUNT]\n");
   return 2;
 }
@@ -48,7 +49,7 @@ static int check_payload(const cfec_chain_t *chain, const cfec_channel_t *channe
   return errors;
 }
 
-static int run_case(const char *path, long clocks) {
+static int run_case(const char *path, long clocks, int trace) {
   cfec_case_t spec;
   cfec_channel_t channel;
   cfec_chain_t chain;
@@ -70,10 +71,19 @@ static int run_case(const char *path, long clocks) {
   }
 
   errors = check_payload(&chain, &channel, &flagged);
-  printf("case %s: %d frames out, start frame %d, %ld substituted lanes, %d flagged blocks, "
-         "%d errors\n",
-         spec.name, cfec_chain_frames(&chain), chain.predicted_start, chain.substituted_lanes,
-         flagged, errors);
+  printf("case %s: %d frames out, first frame %d, %ld substituted lanes, %ld resyncs, "
+         "%ld skew overflows, %d flagged blocks, %d errors\n",
+         spec.name, cfec_chain_frames(&chain),
+         cfec_chain_frames(&chain) ? cfec_chain_frame(&chain, 0)->frame_count : -1,
+         chain.substituted_lanes, chain.resyncs, chain.skew_overflows, flagged, errors);
+  if (trace) {
+    for (int k = 0; k < chain.read_total; k++) {
+      const cfec_read_frame_t *read = &chain.reads[k];
+      printf("  read %d: frame %d at %ld, lanes %d %d %d %d%s\n", k, read->frame_count,
+             read->read_time, read->source[0], read->source[1], read->source[2], read->source[3],
+             read->discontinuity ? ", discontinuity" : "");
+    }
+  }
   for (int p = 0; p < CFEC_CORES; p++) {
     const cfec_aligner_t *aligner = &chain.aligner[p];
     printf("  lane %d: state %d, id %d, %d frames, %d locks\n", p, aligner->state,
@@ -126,7 +136,8 @@ static int dump_combiner(const char *path, long count) {
 
 int main(int argc, char **argv) {
   if (argc < 3) return usage();
-  if (!strcmp(argv[1], "run")) return run_case(argv[2], argc > 3 ? atol(argv[3]) : 0);
+  if (!strcmp(argv[1], "run")) return run_case(argv[2], argc > 3 ? atol(argv[3]) : 0, 0);
+  if (!strcmp(argv[1], "trace")) return run_case(argv[2], argc > 3 ? atol(argv[3]) : 0, 1);
   if (!strcmp(argv[1], "combiner")) return dump_combiner(argv[2], argc > 3 ? atol(argv[3]) : 200000);
   return usage();
 }

@@ -26,8 +26,16 @@ package cfec_tb_pkg;
     input int fault
   );
   import "DPI-C" function int cfec_dpi_identify(input bit [TDATA_W-1:0] data);
-  import "DPI-C" function int cfec_dpi_anchor(input int frame_count);
-  import "DPI-C" function int cfec_dpi_predicted_start();
+  import "DPI-C" function void cfec_dpi_resync();
+  import "DPI-C" function void cfec_dpi_interface_reset();
+  import "DPI-C" function void cfec_dpi_hold(input int on);
+  import "DPI-C" function int cfec_dpi_restart_frames();
+  import "DPI-C" function longint cfec_dpi_valid_clock();
+  import "DPI-C" function longint cfec_dpi_next_boundary();
+  import "DPI-C" function int cfec_dpi_next_frame();
+  import "DPI-C" function int cfec_dpi_status(output int mask);
+  import "DPI-C" function longint cfec_dpi_event(input int which);
+  import "DPI-C" function longint cfec_dpi_activity(input int which);
   import "DPI-C" function int cfec_dpi_frames();
   import "DPI-C" function int cfec_dpi_expected(
     input int index,
@@ -49,12 +57,20 @@ package cfec_tb_pkg;
   import "DPI-C" function longint cfec_dpi_blocks_drained();
   import "DPI-C" function void cfec_dpi_close();
 
+  typedef enum {
+    BEAT_DATA,
+    BEAT_DATAPATH_RESET,  // rst_n fell here, reset_boundary holds the model's frame count
+    BEAT_INTERFACE_RESET  // presetn fell here, the open frame is abandoned
+  } beat_kind_e;
+
   typedef struct {
+    beat_kind_e         kind;
     logic [TDATA_W-1:0] data;
     logic [TKEEP_W-1:0] keep;
     logic               last;
     logic [TUSER_W-1:0] user;
     longint             offered;  // clock in which the beat was first offered
+    int                 reset_boundary;
   } beat_t;
 
   function automatic logic [TKEEP_W-1:0] keep_mask(int bytes);
@@ -66,30 +82,34 @@ package cfec_tb_pkg;
 
   // SCOREBOARD
   class cfec_scoreboard;
-    beat_t        queue[$];
-    int           errors;
-    int           checked_beats;
-    int           flagged_beats;
-    int           frames_done;
-    int           truncations;
-    int           reset_closures;
-    int           skipped_frames;
-    int           unchecked_after_reset;
-    longint       max_latency;
-    int           latency_blocks;
+    localparam int SKIP_AHEAD = 8;
 
-    int           frame_index;  // expected stream index of the open frame
-    int           beat_index;  // next beat of the open frame
-    int           frame_count;  // transmitter frame of the open frame
-    bit           need_anchor;
-    bit           allow_skip;  // whole frames may be missing (truncation, presetn)
-    bit           after_reset;
-    int           reset_boundary;  // stream frames the model made before the last rst_n
-    int           error_prints;
+    beat_t  queue[$];
+    int     errors;
+    int     checked_beats;
+    int     flagged_beats;
+    int     frames_done;
+    int     truncations;
+    int     reset_closures;
+    int     skipped_frames;
+    longint dropped_beats;  // beats the model made that the sink never saw
+    int     unchecked_after_reset;
+    longint max_latency;
+    int     latency_blocks;
+
+    int     frame_index;  // expected stream index of the open frame
+    int     beat_index;  // next beat of the open frame
+    int     frame_count;  // transmitter frame of the open frame
+    bit     allow_skip;  // whole frames may be missing (truncation, presetn)
+    bit     after_reset;  // frames before reset_boundary may be missing or cut
+    bit     unknown_frame;  // a frame cut by rst_n that the model never finished
+    bit     measure_latency;
+    int     reset_boundary;
+    int     error_prints;
 
     function new();
-      need_anchor = 1'b1;
       max_latency = -1;
+      measure_latency = 1'b1;
     endfunction
 
     function void error(string text);
@@ -104,25 +124,14 @@ package cfec_tb_pkg;
       queue.push_back(beat);
     endfunction
 
-    function void datapath_reset();
-      after_reset = 1'b1;
-      reset_boundary = cfec_dpi_frames();
-    endfunction
-
-    // The sink is reset with presetn, so the open frame is abandoned
-    function void interface_reset();
-      queue.delete();
-      beat_index = 0;
-      allow_skip = 1'b1;
-    endfunction
-
-    // Expected frame whose first beat equals this one, searching ahead
-    function int find_frame(beat_t beat, int from, int ahead, output bit waiting);
+    // Frame whose first beat equals this one, from frame_index to last.
+    // waiting is set when the model has not finished a frame in that range.
+    function int find_frame(beat_t beat, int last, output bit waiting);
       bit [TDATA_W-1:0] data;
-      int keep_bytes, last, flagged, count, beats;
+      int keep_bytes, is_last, flagged, count, beats;
       waiting = 1'b0;
-      for (int index = from; index <= from + ahead; index++) begin
-        if (cfec_dpi_expected(index, 0, data, keep_bytes, last, flagged, count, beats) == 0) begin
+      for (int index = frame_index; index <= last; index++) begin
+        if (cfec_dpi_expected(index, 0, data, keep_bytes, is_last, flagged, count, beats) == 0) begin
           waiting = 1'b1;
           return -1;
         end
@@ -131,66 +140,82 @@ package cfec_tb_pkg;
       return -1;
     endfunction
 
+    // Beats the model made for frames the sink never saw
+    function void drop_frames(int first, int last);
+      bit [TDATA_W-1:0] data;
+      int keep_bytes, is_last, flagged, count, beats;
+      for (int index = first; index < last; index++) begin
+        if (cfec_dpi_expected(index, 0, data, keep_bytes, is_last, flagged, count, beats) != 0) begin
+          dropped_beats += longint'(beats);
+        end
+      end
+      skipped_frames += last - first;
+    endfunction
+
+    function void close_frame();
+      frame_index++;
+      beat_index = 0;
+    endfunction
+
     // Returns 0 while the model has not finished the frame this beat needs
     function bit step(beat_t beat);
       bit [TDATA_W-1:0] expected_data;
       bit [TDATA_W-1:0] payload;
       int keep_bytes, last, flagged, count, beats;
-      bit waiting;
 
-      // Frame start
-      if (beat_index == 0) begin
-        if (!need_anchor && (after_reset || allow_skip)) begin
-          int found;
-          found = find_frame(beat, frame_index, allow_skip ? 8 : 0, waiting);
-          if (found < 0 && waiting && !(after_reset && frame_index >= reset_boundary)) return 1'b0;
-          if (found >= 0) begin
-            skipped_frames += found - frame_index;
-            frame_index = found;
-          end else if (after_reset) begin
-            need_anchor = 1'b1;
-          end else begin
-            error($sformatf("frame start matches no expected frame from stream index %0d",
-                            frame_index));
-          end
+      // Reset marks
+      if (beat.kind == BEAT_DATAPATH_RESET) begin
+        after_reset = 1'b1;
+        reset_boundary = beat.reset_boundary;
+        return 1'b1;
+      end
+      if (beat.kind == BEAT_INTERFACE_RESET) begin
+        if (beat_index > 0) close_frame();
+        unknown_frame = 1'b0;
+        allow_skip = 1'b1;
+        return 1'b1;
+      end
+
+      // Frame start after a reset or a truncation
+      if (beat_index == 0 && !unknown_frame && (after_reset || allow_skip)) begin
+        int found;
+        bit waiting;
+        found = find_frame(beat, after_reset ? reset_boundary : frame_index + SKIP_AHEAD, waiting);
+        if (found < 0 && waiting) return 1'b0;
+        if (found >= 0) begin
+          drop_frames(frame_index, found);
+          frame_index = found;
+          allow_skip  = 1'b0;
+          if (found >= reset_boundary) after_reset = 1'b0;
+        end else if (after_reset) begin
+          unknown_frame = 1'b1;
+        end else begin
+          error($sformatf("frame start matches no expected frame from stream index %0d",
+                          frame_index));
+          allow_skip = 1'b0;
         end
-        if (need_anchor) begin
-          int start;
-          if (beat.user[TUSER_TRUNCATED]) begin
-            error("closing beat with no frame open");
-            return 1'b1;
+      end
+
+      // A frame the model never finished: only its close is checked
+      if (unknown_frame) begin
+        if (beat.user[TUSER_TRUNCATED]) begin
+          if (beat.data != '0 || beat.keep != '1 || !beat.last) begin
+            error("closing beat after rst_n is not an empty tlast beat");
           end
-          start = cfec_dpi_identify(beat.data);
-          if (start < 0) begin
-            error("first frame after reset matches no transmitted frame");
-            return 1'b1;
-          end
-          $display("%t scoreboard: stream starts at frame %0d, the model's own rule gives %0d",
-                   $time, start, cfec_dpi_predicted_start());
-          frame_index = cfec_dpi_anchor(start);
-          need_anchor = 1'b0;
-          after_reset = 1'b0;
+          reset_closures++;
+          unknown_frame = 1'b0;
+          beat_index = 0;
+        end else begin
+          if (beat.last) error("a frame cut by rst_n ended without the truncation flag");
+          unchecked_after_reset++;
+          beat_index++;
         end
+        return 1'b1;
       end
 
       if (cfec_dpi_expected(
               frame_index, beat_index, expected_data, keep_bytes, last, flagged, count, beats
           ) == 0) begin
-        // A frame cut by rst_n that the model never finished: only its close is checked
-        if (after_reset && beat_index > 0 && frame_index >= reset_boundary) begin
-          if (beat.user[TUSER_TRUNCATED]) begin
-            if (beat.data != '0 || beat.keep != '1 || !beat.last) begin
-              error("closing beat after rst_n is not an empty tlast beat");
-            end
-            reset_closures++;
-            frame_index++;
-            beat_index = 0;
-          end else begin
-            unchecked_after_reset++;
-            beat_index++;
-          end
-          return 1'b1;
-        end
         return 1'b0;
       end
       frame_count = count;
@@ -198,25 +223,35 @@ package cfec_tb_pkg;
       // Closing beats
       if (beat.user[TUSER_TRUNCATED]) begin
         if (!beat.last) error("closing beat without tlast");
-        if (beat.data == '0 && beat.keep == '1 && after_reset) begin
+        if (after_reset && beat.data == '0 && beat.keep == '1) begin
           reset_closures++;
         end else begin
           truncations++;
+          dropped_beats += longint'(beats) - longint'(beat_index) - 1;
+          allow_skip = 1'b1;
           if (beat.data != expected_data) begin
             error($sformatf("truncated beat %0d of frame %0d differs from the model", beat_index,
                             count));
           end
         end
         checked_beats++;
-        frame_index++;
-        beat_index = 0;
+        close_frame();
         return 1'b1;
       end
 
       // Ordinary beats
       if (beat.data != expected_data) begin
-        error($sformatf("tdata of beat %0d of frame %0d differs from the model", beat_index,
-                        count));
+        bit [TDATA_W-1:0] sent;
+        bit known;
+        known = cfec_dpi_payload(count, beat_index, sent) != 0;
+        error($sformatf("tdata of beat %0d of frame %0d (stream index %0d) differs from the model in %0d bits%s",
+                        beat_index, count, frame_index, $countones(beat.data ^ expected_data),
+                        !known ? "" : (expected_data == sent ? ", the model's beat is the payload"
+                                                             : ", the model's beat is not the payload")));
+        if (beat_index == 0) begin
+          $display("%t scoreboard: the design's frame is nearest to transmitted frame %0d", $time,
+                   cfec_dpi_identify(beat.data));
+        end
       end
       if (beat.keep != keep_mask(keep_bytes)) begin
         error($sformatf("tkeep of beat %0d of frame %0d is %h", beat_index, count, beat.keep));
@@ -246,7 +281,7 @@ package cfec_tb_pkg;
         if (((block + 1) * BLOCK_PAYLOAD - 1) / TDATA_W == beat_index) begin
           longint sent;
           sent = cfec_dpi_block_sent(count, block);
-          if (sent >= 0) begin
+          if (sent >= 0 && measure_latency) begin
             longint latency;
             latency = beat.offered - (sent + 1);
             latency_blocks++;
@@ -259,8 +294,7 @@ package cfec_tb_pkg;
       beat_index++;
       if (last != 0) begin
         frames_done++;
-        frame_index++;
-        beat_index = 0;
+        close_frame();
       end
       return 1'b1;
     endfunction

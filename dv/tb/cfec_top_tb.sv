@@ -22,10 +22,14 @@ module cfec_top_tb;
   localparam logic [11:0] ADDR_CORR_ZEROS = 12'h120;
   localparam logic [11:0] ADDR_BLOCKS_DECODED = 12'h140;
   localparam logic [11:0] ADDR_BLOCKS_UNCORRECTABLE = 12'h148;
+  localparam logic [11:0] ADDR_SKEW_OVERFLOWS = 12'h150;
+  localparam logic [11:0] ADDR_RESYNCS = 12'h158;
   localparam logic [11:0] ADDR_OUT_TRUNCATIONS = 12'h160;
+  localparam logic [11:0] ADDR_OUT_DROPPED_BEATS = 12'h168;
   localparam logic [11:0] ADDR_FRAMES_OUT = 12'h170;
   localparam logic [31:0] CTRL_APPLY = 32'h1;
   localparam logic [31:0] CTRL_SNAPSHOT = 32'h4;
+  localparam logic [31:0] STATUS_APPLY_PENDING = 32'h1;
 
   logic                   clk;
   logic                   rst_n;
@@ -93,7 +97,12 @@ module cfec_top_tb;
   longint         clock_count;
   int             errors;
   bit             datapath_hold;  // sequence request to hold rst_n low
+  bit             model_rst_n;
   int             backpressure_percent;
+  longint         tready_low_clock;
+  longint         tready_low_clocks;
+  longint         run_clocks;
+  int             frame_clocks;  // frame length of the case's first core count
   longint         last_beat_clock;
   longint         stream_start_clock;
   longint         frames_with_tlast;
@@ -116,6 +125,16 @@ module cfec_top_tb;
       bit next_rst_n;
       next_rst_n = !datapath_hold;
       cfec_dpi_clock(int'(next_rst_n), next_valid, next_strobe, next_i, next_q, next_factor);
+
+      // Beats queued before this mark left before the reset
+      if (model_rst_n && !next_rst_n) begin
+        beat_t mark;
+        mark = '{kind: BEAT_DATA, default: '0};
+        mark.kind = BEAT_DATAPATH_RESET;
+        mark.reset_boundary = cfec_dpi_restart_frames();
+        scoreboard.push(mark);
+      end
+      model_rst_n <= next_rst_n;
       rst_n      <= next_rst_n;
       in_valid   <= next_valid;
       enh_strobe <= next_strobe;
@@ -127,8 +146,14 @@ module cfec_top_tb;
   end
 
   // SINK
+  function automatic bit tready_forced_low(longint clock);
+    return tready_low_clock >= 0 && clock >= tready_low_clock &&
+        clock < tready_low_clock + tready_low_clocks;
+  endfunction
+
   always @(posedge clk) begin
-    if (backpressure_percent > 0) m_axis_tready <= ($urandom_range(99) >= backpressure_percent);
+    if (tready_forced_low(clock_count + 1)) m_axis_tready <= 1'b0;
+    else if (backpressure_percent > 0) m_axis_tready <= ($urandom_range(99) >= backpressure_percent);
     else m_axis_tready <= 1'b1;
   end
 
@@ -145,6 +170,8 @@ module cfec_top_tb;
       offered <= !m_axis_tready;
       if (m_axis_tready) begin
         beat_t beat;
+        beat         = '{kind: BEAT_DATA, default: '0};
+        beat.kind    = BEAT_DATA;
         beat.data    = m_axis_tdata;
         beat.keep    = m_axis_tkeep;
         beat.last    = m_axis_tlast;
@@ -158,9 +185,24 @@ module cfec_top_tb;
     if (model_open) scoreboard.process();
   end
 
+  // ACTIVITY
+  // The decoder's per-clock counts are read through the hierarchy, as a
+  // monitor only, over the traffic after the stream has started.
+  longint activity_clocks;
+  longint activity_decodes;
+  longint activity_flips;
+  always @(posedge clk) begin
+    if (model_open && rst_n && scoreboard.frames_done >= 2 && clock_count < run_clocks) begin
+      activity_clocks  <= activity_clocks + 1;
+      activity_decodes <= activity_decodes + longint'(u_dut.u_decoder.engine_decodes);
+      activity_flips   <= activity_flips + longint'(u_dut.u_decoder.flip_writes);
+    end
+  end
+
   // Watchdog
   always @(posedge clk) begin
-    if (model_open && rst_n && presetn) begin
+    if (model_open && rst_n && presetn &&
+        !(tready_low_clock >= 0 && clock_count < tready_low_clock + tready_low_clocks + longint'(IDLE_LIMIT))) begin
       longint since;
       since = clock_count - (last_beat_clock > stream_start_clock ? last_beat_clock
                                                                   : stream_start_clock);
@@ -217,6 +259,10 @@ module cfec_top_tb;
     error = pslverr;
     psel    <= 1'b0;
     penable <= 1'b0;
+
+    // Back-to-back transfers started from a loop can lose a nonblocking write
+    // in this simulator, so every transfer ends with an idle clock.
+    @(posedge clk);
   endtask
 
   task automatic apb_write(input logic [11:0] address, input logic [31:0] value);
@@ -245,7 +291,6 @@ module cfec_top_tb;
   task automatic datapath_reset();
     datapath_hold = 1'b1;
     repeat (RESET_CLOCKS) @(posedge clk);
-    scoreboard.datapath_reset();
     datapath_hold = 1'b0;
     @(posedge clk);
     check_status_access();
@@ -253,11 +298,17 @@ module cfec_top_tb;
   endtask
 
   task automatic interface_reset();
+    beat_t mark;
+    mark = '{kind: BEAT_DATA, default: '0};
+    mark.kind = BEAT_INTERFACE_RESET;
     presetn <= 1'b0;
-    repeat (RESET_CLOCKS) @(posedge clk);
-    scoreboard.interface_reset();
+    cfec_dpi_interface_reset();
+    @(posedge clk);
+    scoreboard.push(mark);
+    repeat (RESET_CLOCKS - 1) @(posedge clk);
     presetn <= 1'b1;
     check_id_access();
+    program_case();
     stream_start_clock = clock_count;
   endtask
 
@@ -298,50 +349,152 @@ module cfec_top_tb;
     program_setting(ADDR_CFG_DESKEW, "cfg_deskew", 32'h0000_0404, changed);
     program_setting(ADDR_CFG_QUANT, "cfg_quant", 32'h0000_0833, changed);
     program_setting(ADDR_CFG_FAULT, "cfg_fault", 32'h0804_0800, changed);
-    if (changed) apb_write(ADDR_CTRL, CTRL_APPLY);
+    if (changed) begin
+      apb_write(ADDR_CTRL, CTRL_APPLY);
+      cfec_dpi_apply(int'(cfec_dpi_case("cfg_mode")), int'(cfec_dpi_case("cfg_align")),
+                     int'(cfec_dpi_case("cfg_deskew")), int'(cfec_dpi_case("cfg_quant")),
+                     int'(cfec_dpi_case("cfg_fault")));
+    end
+  endtask
+
+  // MODE CHANGE
+  // The apply is written in the middle of the frame before the one named by
+  // the case, so that it lands on the same read-side boundary in the design
+  // and in the model whatever the pipeline depth in front of the deskew.
+  task automatic apply_when_due(inout bit done);
+    int     frame;
+    longint boundary;
+    logic [31:0] status;
+    frame = int'(cfec_dpi_case("apply_frame"));
+    boundary = cfec_dpi_next_boundary();
+    if (done || frame < 0 || boundary < 0 || cfec_dpi_next_frame() != frame) return;
+    if (boundary - cfec_dpi_valid_clock() > longint'(frame_clocks) / 2) return;
+    apb_write(ADDR_CFG_MODE, 32'(cfec_dpi_case("apply_mode")));
+    apb_write(ADDR_CTRL, CTRL_APPLY);
+    cfec_dpi_apply(int'(cfec_dpi_case("apply_mode")), int'(cfec_dpi_case("cfg_align")),
+                   int'(cfec_dpi_case("cfg_deskew")), int'(cfec_dpi_case("cfg_quant")),
+                   int'(cfec_dpi_case("cfg_fault")));
+    apb_read(ADDR_STATUS, status);
+    if ((status & STATUS_APPLY_PENDING) == 0) fail("STATUS.APPLY_PENDING is low right after CTRL.APPLY");
+    $display("%t apply of CFG_MODE %h before frame %0d", $time, cfec_dpi_case("apply_mode"),
+             frame);
+    done = 1'b1;
+  endtask
+
+  // STATUS
+  task automatic check_status();
+    logic [31:0] status;
+    int mask;
+    int expected;
+    apb_read(ADDR_STATUS, status);
+    expected = cfec_dpi_status(mask);
+    if ((status & mask) != (expected & mask)) begin
+      fail($sformatf("STATUS is %h, the model expects %h under mask %h", status, expected, mask));
+    end
   endtask
 
   // COUNTERS
-  task automatic check_counters();
-    longint blocks;
-    longint value;
-    longint frames;
-    longint frames_at_snapshot;
+  // Counters are read with the input held, so that no block is draining, and
+  // compared once the model has run far enough to have drained as many.
+  longint counter_value[string];
+  longint frames_at_snapshot;
+  bit     counters_read;
 
+  task automatic read_counters();
+    longint value;
     apb_write(ADDR_CTRL, CTRL_SNAPSHOT);
     frames_at_snapshot = frames_with_tlast;
-    read_counter(ADDR_BLOCKS_DECODED, blocks);
+    read_counter(ADDR_BLOCKS_DECODED, value);
+    counter_value["BLOCKS_DECODED"] = value;
+    read_counter(ADDR_BLOCKS_UNCORRECTABLE, value);
+    counter_value["BLOCKS_UNCORRECTABLE"] = value;
+    for (int l = 0; l < CORES; l++) begin
+      read_counter(ADDR_CORR_ONES + 12'(8 * l), value);
+      counter_value[$sformatf("CORR_ONES[%0d]", l)] = value;
+      read_counter(ADDR_CORR_ZEROS + 12'(8 * l), value);
+      counter_value[$sformatf("CORR_ZEROS[%0d]", l)] = value;
+    end
+    read_counter(ADDR_FRAMES_OUT, value);
+    counter_value["FRAMES_OUT"] = value;
+    read_counter(ADDR_RESYNCS, value);
+    counter_value["RESYNCS"] = value;
+    read_counter(ADDR_SKEW_OVERFLOWS, value);
+    counter_value["SKEW_OVERFLOWS"] = value;
+    read_counter(ADDR_OUT_TRUNCATIONS, value);
+    counter_value["OUT_TRUNCATIONS"] = value;
+    read_counter(ADDR_OUT_DROPPED_BEATS, value);
+    counter_value["OUT_DROPPED_BEATS"] = value;
+    counters_read = 1'b1;
+  endtask
+
+  function automatic void compare_counter(string name, longint expected);
+    if (counter_value[name] != expected) begin
+      fail($sformatf("%s is %0d, expected %0d", name, counter_value[name], expected));
+    end
+  endfunction
+
+  function automatic void compare_counters();
+    longint blocks;
+    blocks = counter_value["BLOCKS_DECODED"];
     if (cfec_dpi_counter(blocks, 0) < 0) begin
       fail($sformatf("BLOCKS_DECODED is %0d, the model drained only %0d", blocks,
                      cfec_dpi_blocks_drained()));
       return;
     end
-    read_counter(ADDR_BLOCKS_UNCORRECTABLE, value);
-    if (value != cfec_dpi_counter(blocks, 8)) begin
-      fail($sformatf("BLOCKS_UNCORRECTABLE is %0d after %0d blocks, the model says %0d", value,
-                     blocks, cfec_dpi_counter(blocks, 8)));
-    end
+    compare_counter("BLOCKS_UNCORRECTABLE", cfec_dpi_counter(blocks, 8));
     for (int l = 0; l < CORES; l++) begin
-      read_counter(ADDR_CORR_ONES + 12'(8 * l), value);
-      if (value != cfec_dpi_counter(blocks, l)) begin
-        fail($sformatf("CORR_ONES[%0d] is %0d, the model says %0d", l, value,
-                       cfec_dpi_counter(blocks, l)));
-      end
-      read_counter(ADDR_CORR_ZEROS + 12'(8 * l), value);
-      if (value != cfec_dpi_counter(blocks, 4 + l)) begin
-        fail($sformatf("CORR_ZEROS[%0d] is %0d, the model says %0d", l, value,
-                       cfec_dpi_counter(blocks, 4 + l)));
-      end
+      compare_counter($sformatf("CORR_ONES[%0d]", l), cfec_dpi_counter(blocks, l));
+      compare_counter($sformatf("CORR_ZEROS[%0d]", l), cfec_dpi_counter(blocks, 4 + l));
     end
-    read_counter(ADDR_FRAMES_OUT, frames);
-    if (frames != frames_at_snapshot && frames != frames_at_snapshot - 1) begin
-      fail($sformatf("FRAMES_OUT is %0d, the sink took %0d", frames, frames_at_snapshot));
+    compare_counter("FRAMES_OUT", frames_at_snapshot);
+
+    // Read side
+    compare_counter("RESYNCS", cfec_dpi_event(0));
+    if ((counter_value["SKEW_OVERFLOWS"] == 0) != (cfec_dpi_event(1) == 0)) begin
+      fail($sformatf("SKEW_OVERFLOWS is %0d, the model counted %0d",
+                     counter_value["SKEW_OVERFLOWS"], cfec_dpi_event(1)));
     end
-    read_counter(ADDR_OUT_TRUNCATIONS, value);
-    if (value != 0 && cfec_dpi_case("expect_truncation") == 0) begin
-      fail($sformatf("OUT_TRUNCATIONS is %0d", value));
+
+    // Output stage, as the sink saw it
+    compare_counter("OUT_TRUNCATIONS",
+                    longint'(scoreboard.truncations) + longint'(scoreboard.skipped_frames));
+    compare_counter("OUT_DROPPED_BEATS", scoreboard.dropped_beats);
+    $display("counters: %0d blocks decoded, %0d frames out, %0d resyncs", blocks,
+             counter_value["FRAMES_OUT"], counter_value["RESYNCS"]);
+  endfunction
+
+  // TARGETS
+  task automatic report_targets();
+    real engine_share;
+    real flip_share;
+    real blocks;
+    real model_slots;
+
+    if (scoreboard.latency_blocks > 0) begin
+      $display("target1 max latency %0d clocks", scoreboard.max_latency);
     end
-    $display("counters: %0d blocks decoded, %0d frames out", blocks, frames);
+    // The limit is the product's, so it is checked at full size only
+    if (N == 128 && backpressure_percent == 0 && tready_low_clock < 0 &&
+        scoreboard.max_latency > longint'(LATENCY_LIMIT)) begin
+      fail($sformatf("latency %0d clocks is over %0d", scoreboard.max_latency, LATENCY_LIMIT));
+    end
+
+    if (activity_clocks == 0) return;
+    blocks = real'(activity_clocks) * BLOCKS_PER_FRAME / frame_clocks;
+    engine_share = 100.0 * real'(activity_decodes) / (real'(activity_clocks) * ENGINES);
+    flip_share = 100.0 * real'(activity_flips) / (blocks * N * N);
+    $display("target3 engine activity %0.2f%% flip writes %0.3f%% over %0d clocks", engine_share,
+             flip_share, activity_clocks);
+    model_slots = real'(cfec_dpi_activity(3)) * ISSUE_SLOTS * ENGINES;
+    if (model_slots > 0) begin
+      $display("model over the whole run: %0.2f%% of engine slots active, %0.3f%% flip writes",
+               100.0 * real'(cfec_dpi_activity(1)) / model_slots,
+               100.0 * real'(cfec_dpi_activity(2)) / (real'(cfec_dpi_activity(3)) * N * N));
+    end
+    if (cfec_dpi_case("target3") == 1) begin
+      if (engine_share > 25.0) fail($sformatf("engine activity %0.2f%% is over 25%%", engine_share));
+      if (flip_share > 5.0) fail($sformatf("flip writes %0.3f%% are over 5%%", flip_share));
+    end
   endtask
 
   // END OF RUN
@@ -349,21 +502,29 @@ module cfec_top_tb;
     // Later input finishes the model's last frames
     cfec_dpi_run_on(DRAIN_CLOCKS);
     scoreboard.process();
+    if (counters_read) compare_counters();
     if (scoreboard.queue.size() > 0) begin
       fail($sformatf("%0d beats were never compared", scoreboard.queue.size()));
     end
     errors += scoreboard.errors;
     if (scoreboard.frames_done == 0) fail("no frame came out");
-    if (backpressure_percent == 0 && scoreboard.max_latency > longint'(LATENCY_LIMIT)) begin
-      fail($sformatf("latency %0d clocks is over %0d", scoreboard.max_latency, LATENCY_LIMIT));
+    if (cfec_dpi_case("expect_flagged") == 1 && scoreboard.flagged_beats == 0) begin
+      fail("the case expects flagged beats and none came out");
+    end
+    if (cfec_dpi_event(0) < cfec_dpi_case("expect_resyncs")) begin
+      fail($sformatf("the case expects %0d resynchronizations, the model made %0d",
+                     cfec_dpi_case("expect_resyncs"), cfec_dpi_event(0)));
     end
     $display("frames %0d, beats %0d (%0d flagged), truncations %0d, reset closures %0d",
              scoreboard.frames_done, scoreboard.checked_beats, scoreboard.flagged_beats,
              scoreboard.truncations, scoreboard.reset_closures);
     $display("skipped frames %0d, beats left unchecked after rst_n %0d",
              scoreboard.skipped_frames, scoreboard.unchecked_after_reset);
+    $display("model: %0d resyncs, %0d skew overflows, %0d substituted lanes in %0d frames read",
+             cfec_dpi_event(0), cfec_dpi_event(1), cfec_dpi_event(2), cfec_dpi_event(3));
     $display("latency: %0d blocks, maximum %0d clocks from last input symbol to last payload bit",
              scoreboard.latency_blocks, scoreboard.max_latency);
+    report_targets();
     cfec_dpi_close();
     model_open = 1'b0;
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
@@ -374,32 +535,41 @@ module cfec_top_tb;
   // SEQUENCE
   initial begin
     string case_path;
-    longint run_clocks;
     longint datapath_reset_clock;
     longint interface_reset_clock;
+    bit applied;
 
-    scoreboard     = new();
-    errors         = 0;
-    clock_count    = 0;
-    datapath_hold  = 1'b1;
-    model_open     = 1'b0;
-    rst_n          = 1'b0;
-    presetn        = 1'b0;
-    psel           = 1'b0;
-    penable        = 1'b0;
-    pwrite         = 1'b0;
-    paddr          = '0;
-    pwdata         = '0;
-    pstrb          = '0;
-    pprot          = '0;
-    in_valid       = 1'b0;
-    in_i           = '0;
-    in_q           = '0;
-    enh_strobe     = 1'b0;
-    enh_factor     = '0;
-    m_axis_tready  = 1'b0;
-    last_beat_clock = 0;
+    scoreboard        = new();
+    errors            = 0;
+    clock_count       = 0;
+    datapath_hold     = 1'b1;
+    model_rst_n       = 1'b0;
+    model_open        = 1'b0;
+    rst_n             = 1'b0;
+    presetn           = 1'b0;
+    psel              = 1'b0;
+    penable           = 1'b0;
+    pwrite            = 1'b0;
+    paddr             = '0;
+    pwdata            = '0;
+    pstrb             = '0;
+    pprot             = '0;
+    in_valid          = 1'b0;
+    in_i              = '0;
+    in_q              = '0;
+    enh_strobe        = 1'b0;
+    enh_factor        = '0;
+    m_axis_tready     = 1'b0;
+    last_beat_clock   = 0;
     frames_with_tlast = 0;
+    activity_clocks   = 0;
+    activity_decodes  = 0;
+    activity_flips    = 0;
+    applied           = 1'b0;
+    counters_read     = 1'b0;
+    tready_low_clock  = -1;
+    tready_low_clocks = 0;
+    run_clocks        = 0;
 
     if (!$value$plusargs("case=%s", case_path)) begin
       $fatal(1, "FAIL: no +case=");
@@ -407,11 +577,15 @@ module cfec_top_tb;
     if (cfec_dpi_open(case_path, N) != 0) begin
       $fatal(1, "FAIL: cannot open case %s", case_path);
     end
-    model_open            = 1'b1;
     run_clocks            = cfec_dpi_case("clocks");
     backpressure_percent  = int'(cfec_dpi_case("backpressure_percent"));
     datapath_reset_clock  = cfec_dpi_case("datapath_reset_clock");
     interface_reset_clock = cfec_dpi_case("interface_reset_clock");
+    tready_low_clock      = cfec_dpi_case("tready_low_clock");
+    tready_low_clocks     = cfec_dpi_case("tready_low_clocks");
+    frame_clocks          = OH_CLOCKS +
+        ($countones(cfec_dpi_case("cfg_mode") & 'hF0) == 3 ? DATA_CLOCKS_3 : DATA_CLOCKS_4);
+    model_open            = 1'b1;
     $display("case %s, N=%0d, %0d clocks", case_path, N, run_clocks);
 
     // Both resets, then an access in the first clock after each
@@ -434,14 +608,20 @@ module cfec_top_tb;
         interface_reset_clock = -interface_reset_clock;
         interface_reset();
       end else begin
+        apply_when_due(applied);
         @(posedge clk);
       end
     end
+    if (cfec_dpi_case("apply_frame") >= 0 && !applied) fail("the apply of the case never went out");
 
-    // Counters, with the sink running free
+    // Status and counters, with the input held and the sink running free
     backpressure_percent = 0;
-    repeat (200) @(posedge clk);
-    if (datapath_reset_clock == -1 && interface_reset_clock == -1) check_counters();
+    scoreboard.measure_latency = 1'b0;
+    cfec_dpi_hold(1);
+    repeat (400) @(posedge clk);
+    check_status();
+    if (datapath_reset_clock == -1 && interface_reset_clock == -1) read_counters();
+    cfec_dpi_hold(0);
     finish_run();
   end
 
