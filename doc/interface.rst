@@ -445,8 +445,8 @@ A dropped decode is retried at its entry's next read, if there is one.
    this state. (The discarded updates of rule 4 would only touch stores that
    are never read.)
 2. Budget. Taking lanes in increasing order, each bank admits a decode while
-   its row-part flips so far in this slot stay within COMMIT_BUDGET = 4 and its
-   column-part flips stay within 4. A decode that does not fit is dropped whole
+   its row-part flips so far in this slot stay within COMMIT_BUDGET = 8 and its
+   column-part flips stay within 8. A decode that does not fit is dropped whole
    and the next lane is tried.
 3. Same-slot rule. After rules 1 and 2, a decode of bank b+1 at entry c is
    dropped when a decode of bank b admitted in the same slot at entry r flips

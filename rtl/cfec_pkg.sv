@@ -45,7 +45,7 @@ package cfec_pkg;
   // Quantizer thresholds on the sample amplitude, saturated at the top
   localparam int THRESHOLD_W = 8;
   localparam int THRESHOLDS = 3;
-  localparam int QUANT_DELAY = 10;  // port to quantizer compare, in clocks
+  localparam int QUANT_DELAY = 8;  // port to quantizer compare, in clocks
 
   // Window and decoder
   localparam int SLOTS = 8;
@@ -57,7 +57,7 @@ package cfec_pkg;
   localparam int ENGINES = BANKS * ENGINE_LANES;
   localparam int ISSUE_SLOTS = 2 * TILES;  // slots per interval
   localparam int DECODE_DEPTH = 10;  // read-to-commit depth in slots
-  localparam int COMMIT_BUDGET = 4;  // row-part and column-part flips per bank per slot
+  localparam int COMMIT_BUDGET = 8;  // row-part and column-part flips per bank per slot
 
   // Flip port order: flip j of bank b is on port (2b + part) * COMMIT_BUDGET + j,
   // with the row-part flips (bits of W(b+1)) before the column-part flips (bits of W(b)).

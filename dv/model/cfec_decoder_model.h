@@ -17,6 +17,9 @@ extern "C" {
 #define CFEC_DECODE_DEPTH 10
 #define CFEC_WRITES_PER_BLOCK 16
 
+/* COMMIT_BUDGET of the RTL, chosen by the threshold sweep */
+#define CFEC_COMMIT_BUDGET 8
+
 typedef struct cfec_decoder_config {
   int n;              /* block side, 128 or 32 */
   int commit_budget;  /* flips per part, bank and slot; 0 is unlimited */

@@ -10,7 +10,7 @@
 
 #define TARGET_BER 1e-5
 #define QPSK_AMPLITUDE 64.0
-#define RELIABLE_LLR 6.0
+#define RELIABLE_LLR 16.0
 #define SKIPPED_BLOCKS 8
 #define MAX_POINTS 64
 #define MAX_CONFIGS 12
@@ -129,9 +129,9 @@ static void run_point(sweep_point_t *point) {
   double sigma = sqrt(variance);
   long effective = lround(variance);
   if (effective > 65535) effective = 65535;
-  int u1 = (int)(effective >> 6);
-  int u2 = (int)(effective >> 5);
-  int u3 = (int)((3 * effective) >> 6);
+  int u1 = (int)(effective >> 5);
+  int u2 = (int)(effective >> 4);
+  int u3 = (int)(effective >> 3);
 
   /* Run a few blocks past the count so the last counted ones drain */
   for (long b = 0; b < point->blocks + 8; b++) {
@@ -317,8 +317,8 @@ int main(int argc, char **argv) {
   configs[config_count++] = (sweep_config_t){"quantized P=4 no marks", 0, 4, 0, 0.0};
   configs[config_count++] = (sweep_config_t){"quantized P=8 no marks", 0, 8, 0, 0.0};
   configs[config_count++] = (sweep_config_t){"quantized unlimited no marks", 0, 0, 0, 0.0};
-  configs[config_count++] = (sweep_config_t){"double P=4 marks at LLR 9", 1, 4, 0, 9.0};
   configs[config_count++] = (sweep_config_t){"double P=4 marks at LLR 12", 1, 4, 0, 12.0};
+  configs[config_count++] = (sweep_config_t){"double P=4 marks at LLR 24", 1, 4, 0, 24.0};
 
   FILE *report = fopen(report_name, "w");
   if (!report) {
@@ -384,7 +384,7 @@ int main(int argc, char **argv) {
   fprintf(report, "Window decoder threshold sweep\n\n");
   fprintf(report, "N %d, QPSK over AWGN, A = 64, LLR = 128 y / sigma^2, GATE_EN 1\n", block_side);
   fprintf(report, "quantized: 8-bit samples, thresholds from round(sigma^2), REL_THR 3\n");
-  fprintf(report, "double: unquantized samples, reliable when |LLR| >= 6\n");
+  fprintf(report, "double: unquantized samples, reliable when |LLR| >= %.0f\n", RELIABLE_LLR);
   fprintf(report, "target output BER %.0e over payload bits, first %d blocks skipped\n", TARGET_BER,
           SKIPPED_BLOCKS);
   fprintf(report, "coarse grid %.2f to %.2f dB step %.2f, %ld blocks a point\n", coarse_start,
@@ -412,7 +412,7 @@ int main(int argc, char **argv) {
   double with_marks[4] = {threshold[2], threshold[0], threshold[3], threshold[4]};
   report_budget(report, "with marks (REL_THR 3)", with_marks);
   report_budget(report, "without marks", threshold + 5);
-  fprintf(report, "  double P=4 with marks at LLR 9: %.3f dB, at LLR 12: %.3f dB\n", threshold[9],
+  fprintf(report, "  double P=4 with marks at LLR 12: %.3f dB, at LLR 24: %.3f dB\n", threshold[9],
           threshold[10]);
   if (!isnan(threshold[0])) {
     cfec_activity_t *activity = &activity_point.activity;

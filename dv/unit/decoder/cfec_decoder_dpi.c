@@ -230,7 +230,7 @@ static void flip_soft(int row, int column, int reliable) { set_soft(row, column,
 static int completes_through_w0(int row, const int *columns) {
   int n = tb.n;
   size_t bits = (size_t)n * n;
-  cfec_decoder_config_t config = {n, 4, tb.gate_enable};
+  cfec_decoder_config_t config = {n, CFEC_COMMIT_BUDGET, tb.gate_enable};
   cfec_decoder_model_t *replay = cfec_decoder_new(&config);
   uint8_t *hard = calloc(bits, 1);
   uint8_t *reliable = calloc(bits, 1);
@@ -377,7 +377,7 @@ int tb_start(int n, int seed, const char *name, int *rel_threshold, int *gate_en
   if (n == 128) tb.blocks = tb.blocks / 2 + 8;
   if (tb.test_case == CASE_LONG) tb.blocks = n == 128 ? 120 : 400;
 
-  cfec_decoder_config_t config = {n, 4, tb.gate_enable};
+  cfec_decoder_config_t config = {n, CFEC_COMMIT_BUDGET, tb.gate_enable};
   tb.model = cfec_decoder_new(&config);
   if (!tb.model) {
     printf("ERROR: no decoder model for N=%d\n", n);
