@@ -13,7 +13,6 @@ TEST_SV := rtl/cfec_pkg.sv \
 	rtl/decoder/cfec_window_xbar.sv \
 	rtl/decoder/cfec_window.sv \
 	-f rtl/cfec_checkers.f \
-	rtl/checkers/cfec_window_checker.sv \
 	dv/unit/window/window.vlt \
 	dv/unit/window/cfec_window_tb.sv
 
