@@ -61,7 +61,11 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 		-f rtl/cfec_$*.f -f $(CHECKERS_$*)
 
 # ELABORATION
-elab: $(addprefix elab-,$(BUILDS))
+# The reduced build holds every unit of the full one with N = 32. Flattening
+# the full build needs more memory and time than CI has, so elab-full runs
+# outside CI.
+ELAB_BUILDS := reduced proof
+elab: $(addprefix elab-,$(ELAB_BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	$(call require,yosys)
