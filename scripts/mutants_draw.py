@@ -95,8 +95,8 @@ CONTROL_WORDS = (
     "irq", "overflow", "sync", "early", "retire", "shift", "position", "psel", "penable",
     "pready", "tlast", "lost", "emit", "tick", "strobe", "run", "fault", "three", "qam",
     "mode", "discontinuity", "erased", "substituted", "flagged", "uncorrectable", "block",
-    "stop", "resync", "store", "base", "source", "pick", "fits", "eligible", "admit", "stale", "hit",
-    "conflict", "write", "read", "restart", "frame", "found", "condition")
+    "stop", "resync", "store", "base", "source", "pick", "fits", "eligible", "admit", "stale",
+    "hit", "conflict", "write", "read", "restart", "frame", "found", "condition")
 
 # Name parts that keep an assignment in the datapath whatever else it names
 DATA_WORDS = (
@@ -124,7 +124,6 @@ ASSIGN_LINE = re.compile(r"^\s*assign\s+([\w.\[\]:+\-*' ]+?)\s*=(?!=)")
 NONBLOCKING_LINE = re.compile(r"^\s*([\w.\[\]:+\-*' ]+?)\s*<=")
 BLOCKING_LINE = re.compile(r"^\s*([\w.\[\]:+\-*' ]+?)\s*=(?!=)")
 CASE_LINE = re.compile(r"^\s*(unique\s+|priority\s+)?case\b")
-SIZED = re.compile(r"(\d+)'([bdhBDH])([0-9a-fA-F_]+)")
 INT_PARAMETER = re.compile(r"\b(?:localparam|parameter)\s+int\s+(\w+)\s*=")
 ONE_BIT = re.compile(r"^\s*(?:output\s+|input\s+)?logic\s+(\w+(?:\s*,\s*\w+)*)\s*[;,)]")
 WIDE = re.compile(r"^\s*(?:output\s+|input\s+)?logic\s*\[[^\]]*\]\s*(?:\[[^\]]*\]\s*)*(\w+)")
