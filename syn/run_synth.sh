@@ -29,8 +29,13 @@ grep -q "[0-9]" results/$variant/clock_period.txt \
   || { echo "error: the flow found no clock period in the SDC" >&2; exit 1; }
 
 # TIMING
+status=0
 "${flow[@]}" run RUN_SCRIPT="$root/syn/report_timing.tcl" RUN_LOG_NAME_STEM=1_3_timing \
-  2>&1 | tee timing.log
+  2>&1 | tee timing.log || status=$?
+if [ "$status" -ne 0 ]; then
+  echo "error: the timing step exited with status $status" >&2
+  exit 1
+fi
 
 # SUMMARY
 stat=reports/$variant/synth_stat.txt
