@@ -19,3 +19,8 @@ rtl/if/cfec_window_ctrl_if.sv
 rtl/common/cfec_ram_1p.sv
 rtl/common/cfec_ram_1r1w.sv
 rtl/common/cfec_clock_gate.sv
+rtl/decoder/cfec_window_slot.sv
+rtl/decoder/cfec_window_xbar.sv
+rtl/decoder/cfec_window.sv
+rtl/decoder/cfec_synd_store.sv
+rtl/decoder/cfec_proof_top.sv
