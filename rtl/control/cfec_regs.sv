@@ -234,7 +234,9 @@ module cfec_regs
   logic    apply_pending;
   logic    apply_load;
 
-  assign apply_load = apply_pending && status.frame_boundary;
+  // An unsynchronized read side has no frame boundary to wait for, so the
+  // load follows in the next clock, also while rst_n holds the datapath.
+  assign apply_load = apply_pending && (status.frame_boundary || !status.deskew_synced);
 
   always_ff @(posedge clk) begin
     if (!presetn) begin

@@ -288,16 +288,27 @@ module cfec_regs_tb;
   endtask
 
   task automatic check_apply();
+    // Without a synchronized read side the load follows in the next clock
+    write_register(12'h018, 32'h0000_2222);
+    write_register(ADDR_CTRL, CTRL_APPLY);
+    expect_register(ADDR_STATUS, 32'h0, "STATUS after an apply with no synchronized read side");
+    expect_register(ADDR_ACTIVE + 12'h8, 32'h0000_2222, "ACTIVE_DESKEW without a boundary");
+    write_register(ADDR_IRQ_STATUS, 32'hFF);
+    write_register(12'h018, 32'h0000_0404);
+    write_register(ADDR_CTRL, CTRL_APPLY);
+    write_register(ADDR_IRQ_STATUS, 32'hFF);
+
     // Shadow written, apply pending until the frame boundary
+    status.deskew_synced = 1'b1;
     write_register(12'h018, 32'h0000_1234);
     write_register(ADDR_CTRL, CTRL_APPLY);
-    expect_register(ADDR_STATUS, 32'h1, "STATUS with an apply pending");
+    expect_register(ADDR_STATUS, 32'h3, "STATUS with an apply pending");
     expect_register(ADDR_ACTIVE + 12'h8, 32'h0000_0404, "ACTIVE_DESKEW before the boundary");
     write_register(ADDR_CTRL, CTRL_APPLY);  // a second apply changes nothing
     if (cfg.read_margin != 8'h04) fail("active read margin moved before the boundary");
     pulse("frame_boundary");
     expect_register(ADDR_ACTIVE + 12'h8, 32'h0000_1234, "ACTIVE_DESKEW after the boundary");
-    expect_register(ADDR_STATUS, 32'h0, "STATUS after the load");
+    expect_register(ADDR_STATUS, 32'h2, "STATUS after the load");
     if (cfg.read_margin != 8'h34 || cfg.lost_frames != 8'h12)
       fail("cfg does not carry the active set");
     expect_register(ADDR_IRQ_RAW, 32'h80, "APPLY_DONE raised");
@@ -310,11 +321,11 @@ module cfec_regs_tb;
     write_with_event(12'h018, 32'h0000_7878, "frame_boundary");
     expect_register(ADDR_ACTIVE + 12'h8, 32'h0000_5656, "load takes the old shadow");
     expect_register(12'h018, 32'h0000_7878, "shadow keeps the write of the load clock");
-    expect_register(ADDR_STATUS, 32'h0, "no apply pending after the load");
+    expect_register(ADDR_STATUS, 32'h2, "no apply pending after the load");
 
     // Apply in the load clock of nothing pending waits for the next boundary
     write_with_event(ADDR_CTRL, CTRL_APPLY, "frame_boundary");
-    expect_register(ADDR_STATUS, 32'h1, "apply written in a boundary clock is pending");
+    expect_register(ADDR_STATUS, 32'h3, "apply written in a boundary clock is pending");
     pulse("frame_boundary");
     expect_register(ADDR_ACTIVE + 12'h8, 32'h0000_7878, "second load");
 
@@ -333,6 +344,7 @@ module cfec_regs_tb;
     write_register(12'h010, 32'h0000_01F0);
     write_register(ADDR_CTRL, CTRL_APPLY);
     pulse("frame_boundary");
+    status.deskew_synced = 1'b0;
 
     // RESYNC is a one-clock pulse
     fork
