@@ -7,8 +7,8 @@ module cfec_tracker_checker
     input logic                   threshold_start,
     input logic [      1:0]       threshold_tag,
     input logic [      1:0]       latest_tag,
-    input logic                   close_6,
-    input logic [TRIBS-1:0][15:0] scaled_6,
+    input logic                   close_5,
+    input logic [TRIBS-1:0][15:0] scaled_5,
     input logic [TRIBS-1:0][23:0] ewma_latest,
     input logic [TRIBS-1:0][23:0] ewma_next,
     input logic [CORES-1:0]       core_fault,
@@ -43,9 +43,9 @@ module cfec_tracker_checker
   for (genvar trib = 0; trib < TRIBS; trib++) begin : g_trib
     a_ewma_between :
     assert property (@(posedge clk) disable iff (!rst_n)
-        started && close_6 |->
-        (ewma_next[trib] >= ewma_latest[trib] && ewma_next[trib] <= {scaled_6[trib], 8'h00})
-        || (ewma_next[trib] <= ewma_latest[trib] && ewma_next[trib] >= {scaled_6[trib], 8'h00}))
+        started && close_5 |->
+        (ewma_next[trib] >= ewma_latest[trib] && ewma_next[trib] <= {scaled_5[trib], 8'h00})
+        || (ewma_next[trib] <= ewma_latest[trib] && ewma_next[trib] >= {scaled_5[trib], 8'h00}))
     else $error("tributary %0d EWMA update left its range", trib);
   end
 
@@ -82,8 +82,8 @@ bind cfec_tracker cfec_tracker_checker u_checker (
     .threshold_start (start_pipe[FACTOR_STAGES-1]),
     .threshold_tag   (tag_pipe[FACTOR_STAGES-1]),
     .latest_tag      (latest_tag),
-    .close_6         (close_6),
-    .scaled_6        (scaled_6),
+    .close_5         (close_5),
+    .scaled_5        (scaled_5),
     .ewma_latest     (ewma_latest),
     .ewma_next       (ewma_next),
     .core_fault      (core_fault),

@@ -40,7 +40,7 @@ module cfec_tracker
   localparam int RUN_W = 8;
   localparam int RECIPROCAL_SPLIT = 6;
   localparam int FACTOR_SPLIT = 4;
-  localparam int FACTOR_STAGES = 5;  // stages 2 to 6 of the threshold path
+  localparam int FACTOR_STAGES = 4;  // stages 2 to 5 of the threshold path
   localparam int AMPLITUDE_W = SAMPLE_W;
   localparam logic [FACTOR_W-1:0] FACTOR_FLOOR = FACTOR_W'(16);
   localparam logic [EWMA_W-1:0] EWMA_RESET = EWMA_W'(65536);
@@ -224,13 +224,14 @@ module cfec_tracker
   logic [  TRIBS-1:0][     COUNT_W-1:0] margin_sum;
   logic [COUNT_W-1:0]                   value_count;
   logic [  TRIBS-1:0][RECIPROCAL_W-1:0] open_reciprocal;
-  logic                                 close_4;
-  logic [  TAG_W-1:0]                   close_tag_4;
-  logic [  TRIBS-1:0][       SUM_W-1:0] close_sum_4;
-  logic [  TRIBS-1:0][     COUNT_W-1:0] close_margin_4;
-  logic [COUNT_W-1:0]                   close_count_4;
-  logic [  TRIBS-1:0][RECIPROCAL_W-1:0] close_reciprocal_4;
+  logic                                 ber_event;
+  logic [  TRIBS-1:0][     COUNT_W-1:0] ber_margin;
+  logic [COUNT_W-1:0]                   ber_count;
   logic                                 close_now;
+  logic                                 last_4;
+  logic [  TAG_W-1:0]                   last_tag_4;
+  logic                                 sum_closed;
+  logic [  TAG_W-1:0]                   sum_tag;
   logic [  TRIBS-1:0][       SUM_W-1:0] sum_through;
   logic [  TRIBS-1:0][     COUNT_W-1:0] margin_through;
 
@@ -245,13 +246,21 @@ module cfec_tracker
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      close_4     <= 1'b0;
-      close_tag_4 <= '0;
+      ber_event  <= 1'b0;
+      last_4     <= 1'b0;
+      last_tag_4 <= '0;
     end else begin
-      close_4     <= close_now;
-      close_tag_4 <= tag_3 - TAG_W'(first_3);
+      ber_event  <= close_now;
+      last_4     <= in_group_3 && last_3;
+      last_tag_4 <= tag_3;
     end
   end
+
+  // A group closed by a strobe has its whole sum in the accumulator in the
+  // strobe's own stage-3 clock, and a group closed by its sixteenth clock one
+  // clock later. Both are read before the next group overwrites them.
+  assign sum_closed = (in_group_3 && first_3 && closes_open_3) || last_4;
+  assign sum_tag    = last_4 ? last_tag_4 : tag_3 - 1'b1;
 
   // A strobe closes the open group with the sums before its own sample
   always_ff @(posedge clk) begin
@@ -270,29 +279,57 @@ module cfec_tracker
       end
     end
     if (close_now) begin
-      close_reciprocal_4 <= open_reciprocal;
       if (first_3) begin
-        close_sum_4 <= sum;
-        close_margin_4 <= margin_sum;
-        close_count_4 <= value_count;
+        ber_margin <= margin_sum;
+        ber_count  <= value_count;
       end else begin
-        close_sum_4 <= sum_through;
-        close_margin_4 <= margin_through;
-        close_count_4 <= value_count + COUNT_W'(VALUES);
+        ber_margin <= margin_through;
+        ber_count  <= value_count + COUNT_W'(VALUES);
       end
     end
   end
 
-  assign ber_sample_event = close_4;
-  assign ber_margin_count = close_margin_4;
-  assign ber_sample_count = close_count_4;
+  assign ber_sample_event = ber_event;
+  assign ber_margin_count = ber_margin;
+  assign ber_sample_count = ber_count;
 
   // MEAN TIMES RECIPROCAL
-  logic                                                       close_5;
-  logic [TAG_W-1:0]                                           close_tag_5;
-  logic [TRIBS-1:0]                                           bad_5;
-  logic [TRIBS-1:0][             MEAN_W+RECIPROCAL_SPLIT-1:0] product_low_5;
-  logic [TRIBS-1:0][MEAN_W+RECIPROCAL_W-RECIPROCAL_SPLIT-1:0] product_high_5;
+  logic                                                       close_4;
+  logic [TAG_W-1:0]                                           close_tag_4;
+  logic [TRIBS-1:0]                                           bad_4;
+  logic [TRIBS-1:0][             MEAN_W+RECIPROCAL_SPLIT-1:0] product_low_4;
+  logic [TRIBS-1:0][MEAN_W+RECIPROCAL_W-RECIPROCAL_SPLIT-1:0] product_high_4;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      close_4     <= 1'b0;
+      close_tag_4 <= '0;
+    end else begin
+      close_4     <= sum_closed;
+      close_tag_4 <= sum_tag;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int trib = 0; trib < TRIBS; trib++) begin
+      logic [MEAN_W-1:0] mean;
+      mean = sum[trib][SUM_W-1:SUM_W-MEAN_W];
+      bad_4[trib] <= 16'(mean) > cfg.fault_level;
+      product_low_4[trib] <= (MEAN_W + RECIPROCAL_SPLIT)'(mean)
+          * (MEAN_W + RECIPROCAL_SPLIT)'(open_reciprocal[trib][RECIPROCAL_SPLIT-1:0]);
+      product_high_4[trib] <= (MEAN_W + RECIPROCAL_W - RECIPROCAL_SPLIT)'(mean)
+          * (MEAN_W + RECIPROCAL_W - RECIPROCAL_SPLIT)'(
+          open_reciprocal[trib][RECIPROCAL_W-1:RECIPROCAL_SPLIT]);
+    end
+  end
+
+  // SCALED MEAN
+  localparam int PRODUCT_W = MEAN_W + RECIPROCAL_W;
+
+  logic                        close_5;
+  logic [TAG_W-1:0]            close_tag_5;
+  logic [CORES-1:0]            bad_core_5;
+  logic [TRIBS-1:0][VAR_W-1:0] scaled_5;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -305,47 +342,16 @@ module cfec_tracker
   end
 
   always_ff @(posedge clk) begin
-    for (int trib = 0; trib < TRIBS; trib++) begin
-      logic [MEAN_W-1:0] mean;
-      mean = close_sum_4[trib][SUM_W-1:SUM_W-MEAN_W];
-      bad_5[trib] <= 16'(mean) > cfg.fault_level;
-      product_low_5[trib] <= (MEAN_W + RECIPROCAL_SPLIT)'(mean)
-          * (MEAN_W + RECIPROCAL_SPLIT)'(close_reciprocal_4[trib][RECIPROCAL_SPLIT-1:0]);
-      product_high_5[trib] <= (MEAN_W + RECIPROCAL_W - RECIPROCAL_SPLIT)'(mean)
-          * (MEAN_W + RECIPROCAL_W - RECIPROCAL_SPLIT)'(
-          close_reciprocal_4[trib][RECIPROCAL_W-1:RECIPROCAL_SPLIT]);
-    end
-  end
-
-  // SCALED MEAN
-  localparam int PRODUCT_W = MEAN_W + RECIPROCAL_W;
-
-  logic                        close_6;
-  logic [TAG_W-1:0]            close_tag_6;
-  logic [CORES-1:0]            bad_core_6;
-  logic [TRIBS-1:0][VAR_W-1:0] scaled_6;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      close_6     <= 1'b0;
-      close_tag_6 <= '0;
-    end else begin
-      close_6     <= close_5;
-      close_tag_6 <= close_tag_5;
-    end
-  end
-
-  always_ff @(posedge clk) begin
     for (int core = 0; core < CORES; core++) begin
-      bad_core_6[core] <= bad_5[POLS*core] || bad_5[POLS*core+1];
+      bad_core_5[core] <= bad_4[POLS*core] || bad_4[POLS*core+1];
     end
     for (int trib = 0; trib < TRIBS; trib++) begin
       logic [PRODUCT_W-1:0] product;
       logic [PRODUCT_W-9:0] shifted;
-      product = PRODUCT_W'(product_low_5[trib])
-          + (PRODUCT_W'(product_high_5[trib]) << RECIPROCAL_SPLIT);
+      product = PRODUCT_W'(product_low_4[trib])
+          + (PRODUCT_W'(product_high_4[trib]) << RECIPROCAL_SPLIT);
       shifted = (PRODUCT_W - 8)'(product >> 8);
-      scaled_6[trib] <= shifted > (PRODUCT_W - 8)'({VAR_W{1'b1}}) ? '1 : VAR_W'(shifted);
+      scaled_5[trib] <= shifted > (PRODUCT_W - 8)'({VAR_W{1'b1}}) ? '1 : VAR_W'(shifted);
     end
   end
 
@@ -353,7 +359,6 @@ module cfec_tracker
   // The state after the two latest groups is kept, because the thresholds of
   // group g read the state after group g-2 while group g-1 may already have
   // closed.
-  localparam int DIFF_W = EWMA_W + 2;
 
   logic [TRIBS-1:0][EWMA_W-1:0] ewma_latest;
   logic [TRIBS-1:0][EWMA_W-1:0] ewma_previous;
@@ -368,21 +373,20 @@ module cfec_tracker
   logic [CORES-1:0][ RUN_W-1:0] good_run_next;
   logic [CORES-1:0]             entered_next;
 
+  // One-clock groups can close on consecutive clocks, so the update is a loop
+  // of one clock and cannot be pipelined. It is rewritten to keep a single
+  // carry chain in the loop. With E >= 0 and the low 8 bits of W << 8 zero,
+  // E + ((W << 8) - E) >>> s equals E - ceil(E / 2^s) + (W << (8 - s)) for
+  // shifts of 0 to 7, and the result stays in [0, 2^24).
   always_comb begin
     for (int trib = 0; trib < TRIBS; trib++) begin
-      logic signed [DIFF_W-1:0] current;
-      logic signed [DIFF_W-1:0] difference;
-      logic signed [DIFF_W-1:0] step;
-      // The update stays in [0, 2^24) for shifts of 0 to 7, so the sign and
-      // carry bits are dropped
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic signed [DIFF_W-1:0] updated;
-      /* verilator lint_on UNUSEDSIGNAL */
-      current = $signed(DIFF_W'(ewma_latest[trib]));
-      difference = $signed(DIFF_W'({scaled_6[trib], 8'h00})) - current;
-      step = difference >>> cfg.ewma_shift;
-      updated = current + step;
-      ewma_next[trib] = EWMA_W'(updated);
+      logic [EWMA_W-1:0] current;
+      logic [EWMA_W-1:0] target;
+      logic remainder;
+      current = ewma_latest[trib];
+      target = EWMA_W'({scaled_5[trib], 8'h00} >> cfg.ewma_shift);
+      remainder = |(current & ~({EWMA_W{1'b1}} << cfg.ewma_shift));
+      ewma_next[trib] = current - (current >> cfg.ewma_shift) - EWMA_W'(remainder) + target;
     end
     for (int core = 0; core < CORES; core++) begin
       logic [RUN_W-1:0] bad_count;
@@ -394,7 +398,7 @@ module cfec_tracker
       good_run_next[core] = '0;
       entered_next[core] = 1'b0;
       if (!fault_latest[core]) begin
-        if (bad_core_6[core]) begin
+        if (bad_core_5[core]) begin
           if (bad_count >= cfg.fault_enter) begin
             fault_next[core]   = 1'b1;
             entered_next[core] = 1'b1;
@@ -402,7 +406,7 @@ module cfec_tracker
             bad_run_next[core] = bad_count;
           end
         end
-      end else if (!bad_core_6[core]) begin
+      end else if (!bad_core_5[core]) begin
         if (good_count >= cfg.fault_exit) begin
           fault_next[core] = 1'b0;
         end else begin
@@ -423,11 +427,11 @@ module cfec_tracker
       good_run       <= '0;
       fault_entered  <= '0;
     end else begin
-      fault_entered <= close_6 ? entered_next : '0;
-      if (close_6) begin
+      fault_entered <= close_5 ? entered_next : '0;
+      if (close_5) begin
         ewma_previous  <= ewma_latest;
         ewma_latest    <= ewma_next;
-        latest_tag     <= close_tag_6;
+        latest_tag     <= close_tag_5;
         fault_previous <= fault_latest;
         fault_latest   <= fault_next;
         bad_run        <= bad_run_next;
@@ -445,7 +449,7 @@ module cfec_tracker
   end
 
   // FACTOR DELAY
-  // The thresholds of group g start at stage 6, the first stage at which the
+  // The thresholds of group g start at stage 5, the first stage at which the
   // state after group g-2 is certain to have landed, even when group g-1 is a
   // single clock long.
   logic [FACTOR_STAGES-1:0]                          start_pipe;
@@ -469,36 +473,30 @@ module cfec_tracker
   // EFFECTIVE VARIANCE
   localparam int EFFECTIVE_W = EWMA_W + FACTOR_W;
 
+  logic                                               start_6;
   logic                                               start_7;
-  logic                                               start_8;
-  logic                                               start_9;
+  logic [CORES-1:0]                                   erase_6;
   logic [CORES-1:0]                                   erase_7;
-  logic [CORES-1:0]                                   erase_8;
-  logic [CORES-1:0]                                   erase_9;
-  logic [TRIBS-1:0][         EWMA_W+FACTOR_SPLIT-1:0] effective_low_7;
-  logic [TRIBS-1:0][EWMA_W+FACTOR_W-FACTOR_SPLIT-1:0] effective_high_7;
-  logic [TRIBS-1:0][                       VAR_W-1:0] sigma_8;
-  logic [TRIBS-1:0][                       VAR_W-1:0] sigma_9;
+  logic [TRIBS-1:0][         EWMA_W+FACTOR_SPLIT-1:0] effective_low_6;
+  logic [TRIBS-1:0][EWMA_W+FACTOR_W-FACTOR_SPLIT-1:0] effective_high_6;
+  logic [TRIBS-1:0][                       VAR_W-1:0] sigma_7;
   logic                                               use_previous;
 
   assign use_previous = latest_tag == tag_pipe[FACTOR_STAGES-1] - 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      start_6 <= 1'b0;
       start_7 <= 1'b0;
-      start_8 <= 1'b0;
-      start_9 <= 1'b0;
     end else begin
-      start_7 <= start_pipe[FACTOR_STAGES-1];
-      start_8 <= start_7;
-      start_9 <= start_8;
+      start_6 <= start_pipe[FACTOR_STAGES-1];
+      start_7 <= start_6;
     end
   end
 
   always_ff @(posedge clk) begin
-    erase_7 <= use_previous ? fault_previous : fault_latest;
-    erase_8 <= erase_7;
-    erase_9 <= erase_8;
+    erase_6 <= use_previous ? fault_previous : fault_latest;
+    erase_7 <= erase_6;
     for (int trib = 0; trib < TRIBS; trib++) begin
       logic [EWMA_W-1:0] ewma;
       logic [FACTOR_W-1:0] factor;
@@ -506,15 +504,14 @@ module cfec_tracker
       logic [EFFECTIVE_W-15:0] shifted;
       ewma   = use_previous ? ewma_previous[trib] : ewma_latest[trib];
       factor = factor_pipe[FACTOR_STAGES-1][trib];
-      effective_low_7[trib] <= (EWMA_W + FACTOR_SPLIT)'(ewma)
+      effective_low_6[trib] <= (EWMA_W + FACTOR_SPLIT)'(ewma)
           * (EWMA_W + FACTOR_SPLIT)'(factor[FACTOR_SPLIT-1:0]);
-      effective_high_7[trib] <= (EWMA_W + FACTOR_W - FACTOR_SPLIT)'(ewma)
+      effective_high_6[trib] <= (EWMA_W + FACTOR_W - FACTOR_SPLIT)'(ewma)
           * (EWMA_W + FACTOR_W - FACTOR_SPLIT)'(factor[FACTOR_W-1:FACTOR_SPLIT]);
-      effective = EFFECTIVE_W'(effective_low_7[trib])
-          + (EFFECTIVE_W'(effective_high_7[trib]) << FACTOR_SPLIT);
+      effective = EFFECTIVE_W'(effective_low_6[trib])
+          + (EFFECTIVE_W'(effective_high_6[trib]) << FACTOR_SPLIT);
       shifted = (EFFECTIVE_W - 14)'(effective >> 14);
-      sigma_8[trib]  <= shifted > (EFFECTIVE_W - 14)'({VAR_W{1'b1}}) ? '1 : VAR_W'(shifted);
-      sigma_9[trib]  <= sigma_8[trib];
+      sigma_7[trib] <= shifted > (EFFECTIVE_W - 14)'({VAR_W{1'b1}}) ? '1 : VAR_W'(shifted);
     end
   end
 
@@ -526,8 +523,8 @@ module cfec_tracker
   endfunction
 
   // Reference thresholds u1 to u3
-  function automatic threshold_set_t reference_thresholds(
-      input logic [VAR_W-1:0] sigma, input int shift);
+  function automatic threshold_set_t reference_thresholds(input logic [VAR_W-1:0] sigma,
+                                                          input int shift);
     threshold_set_t set;
     set[0] = saturate((VAR_W + 2)'(sigma >> shift));
     set[1] = saturate((VAR_W + 2)'(sigma >> (shift - 1)));
@@ -564,13 +561,13 @@ module cfec_tracker
         qam_sign_threshold[trib]  <= sign_thresholds(SIGMA_RESET);
       end
       erase <= '0;
-    end else if (start_9) begin
+    end else if (start_7) begin
       for (int trib = 0; trib < TRIBS; trib++) begin
-        qpsk_threshold[trib]      <= reference_thresholds(sigma_9[trib], 5);
-        qam_outer_threshold[trib] <= reference_thresholds(sigma_9[trib], 4);
-        qam_sign_threshold[trib]  <= sign_thresholds(sigma_9[trib]);
+        qpsk_threshold[trib]      <= reference_thresholds(sigma_7[trib], 5);
+        qam_outer_threshold[trib] <= reference_thresholds(sigma_7[trib], 4);
+        qam_sign_threshold[trib]  <= sign_thresholds(sigma_7[trib]);
       end
-      erase <= erase_9;
+      erase <= erase_7;
     end
   end
 
