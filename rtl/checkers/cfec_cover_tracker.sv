@@ -41,10 +41,10 @@ bind cfec_tracker cfec_cover_tracker #(
 ) u_cover (
     .clk         (clk),
     .rst_n       (rst_n),
-    .close       (close_6),
+    .close       (close_5),
     .group_cut   (closes_open_2),
     .fault_latest(fault_latest),
     .fault_next  (fault_next),
-    .bad_core    (bad_core_6),
+    .bad_core    (bad_core_5),
     .bad_run     (bad_run)
 );
