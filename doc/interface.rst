@@ -496,6 +496,18 @@ Early end: when ``GATE_EN`` is set and all five active stores are zero at any
 slot from 10 on, no further reads are issued in the interval. This changes no
 decision, because no decode in flight can then commit.
 
+Latency
+-------
+
+A block leaves the window when the seventh block after it has been filled, so
+its latency follows the arrival of the later blocks and never the error load.
+In steady traffic that is six intervals plus fixed pipeline delays, and the
+time from a block's last input symbol (on the latest lane) to its last payload
+bit must be at most 200 clocks at the maximum skew. The blocks in the window
+when the deskew resynchronizes wait through the synchronization gap, so this
+bound applies to blocks that are followed by seven blocks without a
+resynchronization in between.
+
 Start and discontinuity
 -----------------------
 
