@@ -20,8 +20,10 @@ export SDC_FILE = $(SYN_ROOT)/syn/constraints.sdc
 
 # SYNTHESIS
 # Unit tops have interface ports, which slang refuses at the top by default.
+# The syndrome store unrolls one loop nest per store, entry and flip port, which
+# passes the default limit of 4,000 iterations.
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports --unroll-limit=1000000
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE =
