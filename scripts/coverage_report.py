@@ -1,0 +1,152 @@
+#!/usr/bin/env python3
+import argparse
+import collections
+import pathlib
+import re
+import sys
+
+TARGET = 90.0
+BRANCH_COMMENTS = {"if", "else", "elsif", "case"}
+
+
+def read_points(path):
+    # Each line is C '<key><value>...' count, with keys and values separated
+    # by the control characters 0x01 and 0x02
+    points = []
+    for line in pathlib.Path(path).read_text(errors="replace").splitlines():
+        match = re.match(r"C '(.*)' (\d+)$", line)
+        if not match:
+            continue
+        fields = {}
+        for item in match.group(1).split("\x01"):
+            if "\x02" in item:
+                key, value = item.split("\x02", 1)
+                fields[key] = value
+        fields["count"] = int(match.group(2))
+        points.append(fields)
+    return points
+
+
+def read_waivers(path):
+    waivers = []
+    for number, line in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        where, _, reason = line.partition("|")
+        if not reason.strip():
+            sys.exit(f"{path}:{number}: a waiver needs a reason after '|'")
+        file_name, _, lines = where.strip().partition(":")
+        first, _, last = lines.partition("-")
+        low = int(first) if first else 0
+        high = int(last) if last else (low if first else 10**9)
+        waivers.append([file_name, low, high, 0])
+    return waivers
+
+
+# Files with procedural blocks, which always carry line points once elaborated.
+# Structural files have none, so line coverage cannot tell whether they ran.
+def procedural_files(lists):
+    files = set()
+    for list_path in lists:
+        for line in pathlib.Path(list_path).read_text().splitlines():
+            line = line.strip()
+            if line.startswith("rtl/") and line.endswith(".sv"):
+                if re.search(r"\balways(_ff|_comb|_latch)?\b", pathlib.Path(line).read_text()):
+                    files.add(line)
+    return files
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("database")
+    parser.add_argument("--waivers", required=True)
+    parser.add_argument("--plan", required=True)
+    parser.add_argument("--lists", nargs="+", required=True)
+    parser.add_argument("--uncovered", required=True)
+    arguments = parser.parse_args()
+
+    points = read_points(arguments.database)
+    waivers = read_waivers(arguments.waivers)
+    failed = False
+
+    # LINES AND BRANCHES
+    # A point counts once over all instances and builds, hit when any of them hit it.
+    merged = collections.defaultdict(int)
+    for point in points:
+        file_name = point.get("f", "")
+        if point.get("t") not in ("line", "branch") or not file_name.startswith("rtl/"):
+            continue
+        if file_name.startswith("rtl/checkers/"):
+            continue
+        key = (file_name, int(point["l"]), point.get("n", ""), point.get("t"), point.get("o", ""))
+        merged[key] += point["count"]
+
+    per_file = collections.defaultdict(lambda: [0, 0, 0, 0])
+    uncovered = []
+    for (file_name, line, column, kind, comment), count in sorted(merged.items()):
+        waiver = next((w for w in waivers if w[1] <= line <= w[2] and (w[0] == file_name or (
+            w[0].endswith("/") and file_name.startswith(w[0])))), None)
+        if waiver:
+            waiver[3] += 1
+            continue
+        totals = per_file[file_name]
+        if kind == "line":
+            totals[0] += 1
+            totals[1] += count > 0
+        if kind == "branch" or comment in BRANCH_COMMENTS:
+            totals[2] += 1
+            totals[3] += count > 0
+        if count == 0:
+            uncovered.append(f"{file_name}:{line}:{column} {comment}")
+
+    print(f"{'file':48} {'lines':>15} {'branches':>15}")
+    sums = [0, 0, 0, 0]
+    for file_name, totals in sorted(per_file.items()):
+        sums = [a + b for a, b in zip(sums, totals)]
+        print(f"{file_name:48} {totals[1]:5}/{totals[0]:<5} {percent(totals[1], totals[0]):3.0f}%"
+              f" {totals[3]:5}/{totals[2]:<5} {percent(totals[3], totals[2]):3.0f}%")
+    line_total = percent(sums[1], sums[0])
+    branch_total = percent(sums[3], sums[2])
+    print(f"{'total':48} {sums[1]:5}/{sums[0]:<5} {line_total:3.0f}%"
+          f" {sums[3]:5}/{sums[2]:<5} {branch_total:3.0f}%")
+    pathlib.Path(arguments.uncovered).write_text("\n".join(uncovered) + "\n")
+    print(f"uncovered points listed in {arguments.uncovered}")
+
+    waived_files = {w[0] for w in waivers}
+    for file_name in sorted(procedural_files(arguments.lists) - set(per_file) - waived_files):
+        print(f"FAIL {file_name}: no test ran it")
+        failed = True
+    for waiver in waivers:
+        if waiver[3] == 0:
+            print(f"warning: waiver {waiver[0]}:{waiver[1]} matches no point")
+    if line_total < TARGET or branch_total < TARGET:
+        print(f"FAIL line or branch coverage below {TARGET:.0f}%")
+        failed = True
+
+    # COVER POINTS
+    hits = collections.defaultdict(int)
+    for point in points:
+        if point.get("t") == "user":
+            hits[point.get("o", "")] += point["count"]
+    listed = re.findall(r"``(c_[a-z0-9_]+)``", pathlib.Path(arguments.plan).read_text())
+    listed = list(dict.fromkeys(listed))
+    for name in listed:
+        if name not in hits:
+            print(f"FAIL cover point {name} is in no database")
+        elif hits[name] == 0:
+            print(f"FAIL cover point {name} not hit")
+    hit = sum(hits.get(name, 0) > 0 for name in listed)
+    failed = failed or hit < len(listed)
+    for name in sorted(set(hits) - set(listed)):
+        print(f"warning: cover point {name} is not in the test plan")
+    print(f"cover points hit: {hit} of {len(listed)}")
+
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
