@@ -158,10 +158,14 @@ static void apply_config(cfec_chain_t *chain) {
 
   chain->config = *next;
   chain->apply_pending = 0;
+  chain->applies++;
   if (!changed) return;
   for (int p = 0; p < CFEC_CORES; p++) {
     cfec_aligner_t *aligner = &chain->aligner[p];
-    if (aligner->state == CFEC_LOCK) mark_unlocked(aligner, aligner->lock_epoch, chain->valid_clock);
+    if (aligner->state == CFEC_LOCK) {
+      mark_unlocked(aligner, aligner->lock_epoch, chain->valid_clock);
+      chain->lock_losses += lane_enabled(chain, p);
+    }
     cfec_aligner_hunt(aligner, chain->stream[p].length);
   }
 }
@@ -181,16 +185,16 @@ static const cfec_read_frame_t *previous_read(const cfec_chain_t *chain) {
   return chain->read_total > 0 ? &chain->reads[chain->read_total - 1] : NULL;
 }
 
-/* Late rule and skew overflow, over the frame read at the last boundary */
+/* Late rule and skew overflow, over the frame read at the last boundary. A
+   lane counts as soon as it is locked with a frame count, with or without an
+   accepted ID. */
 static int late_lane_rule(cfec_chain_t *chain, const cfec_read_frame_t *read, long now) {
   int limit = cfec_skew_limit(&chain->config);
   int margin = cfec_read_margin(&chain->config);
-  int mapped[CFEC_CORES];
   long lowest = LONG_MAX;
   long highest = LONG_MIN;
   int late = 0;
 
-  map_lanes(chain, mapped);
   for (int p = 0; p < CFEC_CORES; p++) {
     const cfec_aligner_t *aligner = &chain->aligner[p];
     if (!lane_enabled(chain, p)) continue;
@@ -199,9 +203,7 @@ static int late_lane_rule(cfec_chain_t *chain, const cfec_read_frame_t *read, lo
     long lead = read->read_time - aligner->frames[k].data_clock;
     if (lead < lowest) lowest = lead;
     if (lead > highest) highest = lead;
-    int is_mapped = 0;
-    for (int l = 0; l < CFEC_CORES; l++) is_mapped |= mapped[l] == p;
-    if (is_mapped && (lead < 1 || lead > margin + limit)) late++;
+    if (lead < 1 || lead > margin + limit) late++;
   }
   if (!late) return 0;
   if (highest - lowest <= limit) return 1;
@@ -449,6 +451,8 @@ void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t
 
   /* Combiner, tracker and aligners */
   {
+    int faults[CFEC_CORES];
+    for (int c = 0; c < CFEC_CORES; c++) faults[c] = chain->tracker.core[c].fault_events;
     int symbols = cfec_symbols_per_clock(&chain->geometry, chain->config.modulation);
     cfec_tracker_clock(&chain->tracker, &chain->config, in->strobe, in->factor, in->in_i,
                        in->in_q, soft);
@@ -463,7 +467,12 @@ void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t
       cfec_aligner_advance(aligner, &chain->config, &chain->geometry, &chain->stream[p]);
       if (was_locked && (aligner->state != CFEC_LOCK || aligner->lock_epoch != epoch)) {
         mark_unlocked(aligner, epoch, chain->valid_clock);
+        chain->lock_losses++;
       }
+    }
+
+    for (int c = 0; c < CFEC_CORES; c++) {
+      if (chain->tracker.core[c].fault_events != faults[c]) chain->core_faults += lane_enabled(chain, c);
     }
   }
 

@@ -66,6 +66,9 @@ typedef struct cfec_chain {
   long skew_overflows;
   long resyncs;
   long id_alarms;
+  long applies;
+  long lock_losses;             /* enabled lanes that left lock */
+  long core_faults;             /* enabled cores that became faulted */
 
   /* Window decoder and output */
   cfec_decoder_model_t *decoder;

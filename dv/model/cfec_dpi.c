@@ -188,6 +188,27 @@ int cfec_dpi_status(int *mask) {
   return status;
 }
 
+/* IRQ_RAW sources that the model expects pending since the start */
+int cfec_dpi_irq(void) {
+  int raw = 0;
+  raw |= (dpi_chain.output.totals.blocks_uncorrectable > 0) << 0;
+  raw |= (dpi_chain.skew_overflows > 0) << 1;
+  raw |= (dpi_chain.lock_losses > 0) << 3;
+  raw |= (dpi_chain.core_faults > 0) << 4;
+  raw |= (dpi_chain.id_alarms > 0) << 5;
+  raw |= (dpi_chain.resyncs > 0) << 6;
+  raw |= (dpi_chain.applies > 0) << 7;
+  return raw;
+}
+
+/* Frame count of the last frame read after a synchronization, -1 none */
+int cfec_dpi_last_discontinuity(void) {
+  for (int k = dpi_chain.read_total - 1; k >= 0; k--) {
+    if (dpi_chain.reads[k].discontinuity) return dpi_chain.reads[k].frame_count;
+  }
+  return -1;
+}
+
 long long cfec_dpi_next_boundary(void) {
   return dpi_chain.read_state == CFEC_READ_SYNCED ? dpi_chain.read_time : -1;
 }

@@ -213,6 +213,7 @@ static void close_group(cfec_tracker_t *tracker, const cfec_config_t *config) {
         core->faulted = 1;
         core->good_run = 0;
         tracker->fault_events++;
+        core->fault_events++;
       }
     } else {
       core->good_run = bad[c] ? 0 : core->good_run + 1;

@@ -104,6 +104,7 @@ typedef struct cfec_tracker_core {
   int good_run;
   int pending[2];        /* decisions of groups g-1 and g-2 */
   int erase;             /* state applied to the current group */
+  int fault_events;      /* times the core became faulted */
 } cfec_tracker_core_t;
 
 typedef struct cfec_tracker {

@@ -34,6 +34,8 @@ package cfec_tb_pkg;
   import "DPI-C" function longint cfec_dpi_next_boundary();
   import "DPI-C" function int cfec_dpi_next_frame();
   import "DPI-C" function int cfec_dpi_status(output int mask);
+  import "DPI-C" function int cfec_dpi_irq();
+  import "DPI-C" function int cfec_dpi_last_discontinuity();
   import "DPI-C" function longint cfec_dpi_event(input int which);
   import "DPI-C" function longint cfec_dpi_activity(input int which);
   import "DPI-C" function int cfec_dpi_frames();
@@ -96,6 +98,7 @@ package cfec_tb_pkg;
     int     unchecked_after_reset;
     longint max_latency;
     int     latency_blocks;
+    longint frame_latency[int];  // largest block latency of each transmitter frame
 
     int     frame_index;  // expected stream index of the open frame
     int     beat_index;  // next beat of the open frame
@@ -286,6 +289,9 @@ package cfec_tb_pkg;
             latency = beat.offered - (sent + 1);
             latency_blocks++;
             if (latency > max_latency) max_latency = latency;
+            if (!frame_latency.exists(count) || latency > frame_latency[count]) begin
+              frame_latency[count] = latency;
+            end
           end
         end
       end
@@ -297,6 +303,16 @@ package cfec_tb_pkg;
         close_frame();
       end
       return 1'b1;
+    endfunction
+
+    // Largest latency over the frames from the last synchronization on, which
+    // excludes blocks held in the window through a synchronization gap
+    function longint settled_latency(int first_frame);
+      longint latency = -1;
+      foreach (frame_latency[count]) begin
+        if (count >= first_frame && frame_latency[count] > latency) latency = frame_latency[count];
+      end
+      return latency;
     endfunction
 
     function void process();

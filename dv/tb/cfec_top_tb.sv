@@ -7,6 +7,7 @@ module cfec_top_tb;
   localparam int IDLE_LIMIT = 4000;  // clocks without a beat once the stream has started
   localparam int START_LIMIT = 6000;  // clocks to the first beat after a datapath reset
   localparam int DRAIN_CLOCKS = 3000;
+  localparam int ACTIVITY_START_FRAMES = 6;  // past the flagged frames of the start
 
   // REGISTER MAP
   localparam logic [11:0] ADDR_ID = 12'h000;
@@ -18,6 +19,7 @@ module cfec_top_tb;
   localparam logic [11:0] ADDR_CFG_DESKEW = 12'h018;
   localparam logic [11:0] ADDR_CFG_QUANT = 12'h01C;
   localparam logic [11:0] ADDR_CFG_FAULT = 12'h020;
+  localparam logic [11:0] ADDR_IRQ_RAW = 12'h080;
   localparam logic [11:0] ADDR_CORR_ONES = 12'h100;
   localparam logic [11:0] ADDR_CORR_ZEROS = 12'h120;
   localparam logic [11:0] ADDR_BLOCKS_DECODED = 12'h140;
@@ -187,12 +189,13 @@ module cfec_top_tb;
 
   // ACTIVITY
   // The decoder's per-clock counts are read through the hierarchy, as a
-  // monitor only, over the traffic after the stream has started.
+  // monitor only, over the traffic once the stream has settled.
   longint activity_clocks;
   longint activity_decodes;
   longint activity_flips;
   always @(posedge clk) begin
-    if (model_open && rst_n && scoreboard.frames_done >= 2 && clock_count < run_clocks) begin
+    if (model_open && rst_n && scoreboard.frames_done >= ACTIVITY_START_FRAMES &&
+        clock_count < run_clocks) begin
       activity_clocks  <= activity_clocks + 1;
       activity_decodes <= activity_decodes + longint'(u_dut.u_decoder.engine_decodes);
       activity_flips   <= activity_flips + longint'(u_dut.u_decoder.flip_writes);
@@ -393,6 +396,17 @@ module cfec_top_tb;
     end
   endtask
 
+  // Sticky interrupt sources, except OUT_TRUNCATED which the sink decides
+  task automatic check_interrupts();
+    logic [31:0] raw;
+    int expected;
+    apb_read(ADDR_IRQ_RAW, raw);
+    expected = cfec_dpi_irq();
+    if ((raw & 32'hFB) != 32'(expected)) begin
+      fail($sformatf("IRQ_RAW is %h, the model expects %h outside bit 2", raw, expected));
+    end
+  endtask
+
   // COUNTERS
   // Counters are read with the input held, so that no block is draining, and
   // compared once the model has run far enough to have drained as many.
@@ -472,6 +486,9 @@ module cfec_top_tb;
 
     if (scoreboard.latency_blocks > 0) begin
       $display("target1 max latency %0d clocks", scoreboard.max_latency);
+      $display("target1 max latency from the last synchronization on (frame %0d) %0d clocks",
+               cfec_dpi_last_discontinuity(),
+               scoreboard.settled_latency(cfec_dpi_last_discontinuity()));
     end
     // The limit is the product's, so it is checked at full size only
     if (N == 128 && backpressure_percent == 0 && tready_low_clock < 0 &&
@@ -620,7 +637,10 @@ module cfec_top_tb;
     cfec_dpi_hold(1);
     repeat (400) @(posedge clk);
     check_status();
-    if (datapath_reset_clock == -1 && interface_reset_clock == -1) read_counters();
+    if (datapath_reset_clock == -1 && interface_reset_clock == -1) begin
+      check_interrupts();
+      read_counters();
+    end
     cfec_dpi_hold(0);
     finish_run();
   end
