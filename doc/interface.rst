@@ -678,6 +678,17 @@ The deskew counts time in valid clocks. These rules fix the edges:
 - The first frame after the initial synchronization also carries the
   discontinuity mark.
 - ``CTRL.RESYNC`` while the read side is not synchronized has no effect.
+- A lane that is locked with a frame count counts as a late lane for the first
+  resynchronization cause even before its core ID is accepted.
+- After a resynchronization, the search for frame F looks only at frame starts
+  written from the frame boundary at which it was decided.
+- ``RESYNCS`` does not count the first synchronization after ``rst_n``.
+- ``SKEW_OVERFLOWS`` counts one event per frame decision in which some lane
+  newly enters overflow.
+- At the frame boundary where an apply loads, the read side decides that frame
+  with the old settings and lane states. The change of modulation or core
+  count then sends the aligners to hunt, and the data clocks they no longer
+  write are substituted.
 
 Interleaver
 -----------
