@@ -383,7 +383,6 @@ module cfec_deskew_read
   // STAGE 2: SPREAD AND SERVED LANES
   lead_t s2_latest;
   lead_t s2_earliest;
-  logic s2_any_far;
   logic [CORES-1:0] s2_unservable;
   logic [CORES-1:0] s2_usable;
   logic [CORES-1:0] s2_served;
@@ -396,7 +395,6 @@ module cfec_deskew_read
       s2_valid <= 1'b0;
       s2_latest <= '0;
       s2_earliest <= '0;
-      s2_any_far <= 1'b0;
       s2_unservable <= '0;
       s2_usable <= '0;
       s2_served <= '0;
@@ -421,8 +419,10 @@ module cfec_deskew_read
         end
         s2_latest <= smallest;
         s2_earliest <= largest;
-        s2_any_far <= |(s1_known & s1_far);
-        s2_unservable <= s1_known & ~s1_servable;
+        // A lane whose newest start is over a frame away from the read count
+        // (a marker error that passed its check) has no lead of this frame. It
+        // is left out of the spread, the late rule and the overflow.
+        s2_unservable <= s1_known & ~s1_far & ~s1_servable;
         s2_usable <= s1_servable & s1_physical_mapped;
         for (int lane = 0; lane < CORES; lane++) begin
           s2_served[lane] <= s1_logical_mapped[lane] && s1_servable[s1_logical_source[lane]];
@@ -445,11 +445,12 @@ module cfec_deskew_read
   logic [CORES-1:0][1:0] s3_logical_source;
   logic s3_none_served;
 
-  assign within_limit = !s2_any_far
-      && (LEAD_W + 1)'(s2_earliest) - (LEAD_W + 1)'(s2_latest) <= (LEAD_W + 1)'(config_limit);
+  assign within_limit = (LEAD_W + 1)'(s2_earliest) - (LEAD_W + 1)'(s2_latest)
+      <= (LEAD_W + 1)'(config_limit);
   assign rule_late = |s2_unservable && within_limit;
   assign rule_lag = |s2_enable && &(s2_usable | ~s2_enable) && &(s2_early | ~s2_enable);
-  assign rule_lost = ~|s2_served && lost_count >= config_lost;
+  // The lost rule counts frames already read, and a count of zero acts as one
+  assign rule_lost = lost_count >= (config_lost == '0 ? 8'd1 : config_lost);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -248,14 +248,13 @@ module cfec_deskew_tb;
       end
     end
 
-    inside_limit = 1'b1;
-    for (int lane = 0; lane < CORES; lane++) if (known[lane] && far[lane]) inside_limit = 1'b0;
-    if (largest - smallest > skew_limit) inside_limit = 1'b0;
+    // A lane more than a frame away has no lead of this frame
+    inside_limit = largest - smallest <= skew_limit;
 
     rule_late = 1'b0;
     overflow  = '0;
     for (int lane = 0; lane < CORES; lane++) begin
-      if (known[lane] && !servable[lane]) begin
+      if (known[lane] && !far[lane] && !servable[lane]) begin
         if (inside_limit) rule_late = 1'b1;
         else overflow[lane] = 1'b1;
       end
@@ -281,7 +280,8 @@ module cfec_deskew_tb;
         any_served = 1'b1;
       end
     end
-    rule_lost = !any_served && model_lost >= lost_limit;
+    // Frames already read without a served lane, zero acting as one
+    rule_lost = model_lost >= (lost_limit == 0 ? 1 : lost_limit);
 
     if (|(overflow & ~model_overflow_state)) model_overflows++;
     model_overflow_state = overflow;
