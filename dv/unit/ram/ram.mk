@@ -1,5 +1,7 @@
 TEST_TOP := cfec_ram_tb
-TEST_SV := -f rtl/cfec_checkers.f \
+TEST_SV := rtl/checkers/cfec_ram_1p_checker.sv \
+	rtl/checkers/cfec_ram_1r1w_checker.sv \
+	rtl/checkers/cfec_clock_gate_checker.sv \
 	rtl/common/cfec_ram_1p.sv \
 	rtl/common/cfec_ram_1r1w.sv \
 	rtl/common/cfec_clock_gate.sv \
