@@ -145,8 +145,8 @@ module cfec_aligner
   end
 
   always_ff @(posedge gated_clk) begin
-    qam_1 <= cfg.modulation == MOD_16QAM;
-    three_1 <= cfg.three_core;
+    qam_1 <= soft_in.modulation == MOD_16QAM;
+    three_1 <= soft_in.three_core;
     word_1 <= soft_in.soft_bits;
     erased_1 <= soft_in.erased;
     if (soft_in.valid) begin

@@ -56,6 +56,7 @@ module cfec_combiner
   sample_set_t                  in_samples;
   logic        [RAW_STAGES-1:0] raw_valid;
   logic        [RAW_STAGES-1:0] raw_qam;
+  logic        [RAW_STAGES-1:0] raw_three_core;
   sample_set_t [RAW_STAGES-1:0] raw_samples;
 
   for (genvar pol = 0; pol < POLS; pol++) begin : g_in_pol
@@ -76,12 +77,14 @@ module cfec_combiner
 
   always_ff @(posedge gated_clk) begin
     raw_qam <= {raw_qam[RAW_STAGES-2:0], cfg.modulation == MOD_16QAM};
+    raw_three_core <= {raw_three_core[RAW_STAGES-2:0], cfg.three_core};
     raw_samples <= {raw_samples[RAW_STAGES-2:0], in_samples};
   end
 
   // AMPLITUDES
   logic                                                                compare_valid;
   logic                                                                compare_qam;
+  logic                                                                compare_three_core;
   logic [POLS-1:0][LANES_PER_POL-1:0][COMPONENTS-1:0]                  compare_sign;
   logic [POLS-1:0][LANES_PER_POL-1:0][COMPONENTS-1:0][AMPLITUDE_W-1:0] compare_amplitude;
   logic [POLS-1:0][    QAM_LANES-1:0][COMPONENTS-1:0][ DISTANCE_W-1:0] compare_distance;
@@ -110,6 +113,7 @@ module cfec_combiner
 
   always_ff @(posedge gated_clk) begin
     compare_qam <= raw_qam[RAW_STAGES-1];
+    compare_three_core <= raw_three_core[RAW_STAGES-1];
     compare_amplitude <= next_amplitude;
     for (int pol = 0; pol < POLS; pol++) begin
       for (int lane = 0; lane < LANES_PER_POL; lane++) begin
@@ -196,6 +200,12 @@ module cfec_combiner
   end
 
   assign soft_out.line_valid = line_valid[QUANT_DELAY];
+
+  // The aligner follows a settings change with the first word taken under it
+  always_ff @(posedge gated_clk) begin
+    soft_out.modulation <= compare_qam ? MOD_16QAM : MOD_QPSK;
+    soft_out.three_core <= compare_three_core;
+  end
 
   always_ff @(posedge gated_clk) begin
     soft_out.erased <= quant.erase;

@@ -21,6 +21,8 @@ module cfec_aligner_tb;
   cfec_soft_if soft_word ();
 
   assign soft_word.line_valid = soft_word.valid;
+  assign soft_word.modulation = cfg.modulation;
+  assign soft_word.three_core = cfg.three_core;
   cfec_lane_if lane ();
 
   // DESIGN
