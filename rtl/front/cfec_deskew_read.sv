@@ -152,6 +152,8 @@ module cfec_deskew_read
   logic target_started;
   logic [7:0] distance_now;
   logic [COUNTDOWN_W-1:0] delay;
+  logic search_found;  // a start has been seen since this frame's read time
+  logic search_found_next;
 
   always_comb begin
     any_start   = |start_write;
@@ -166,6 +168,7 @@ module cfec_deskew_read
   end
 
   assign distance_now = target_started ? '0 : last_distance + 1'b1;
+  assign search_found_next = any_start || (search_found && position != '0);
   assign delay = COUNTDOWN_W'(live_frame) + COUNTDOWN_W'(live_margin) - COUNTDOWN_W'(distance_now);
 
   // TIMER
@@ -180,6 +183,7 @@ module cfec_deskew_read
       last_distance <= '0;
       countdown <= '0;
       first_after_sync <= 1'b0;
+      search_found <= 1'b0;
     end else if (tick) begin
       case (state)
         HUNT: begin
@@ -215,8 +219,22 @@ module cfec_deskew_read
           if (s0_valid) begin
             read_count <= read_count + 1'b1;
           end
+
+          // Every frame searches from its read time on, so that a
+          // resynchronization decided in the fifth clock has seen every start
+          // written since its boundary.
+          search_found <= search_found_next;
+          if (any_start && !(search_found && position != '0)) begin
+            target_count  <= first_count;
+            window_clocks <= 8'd1;
+            last_distance <= '0;
+          end else if (search_found) begin
+            last_distance <= distance_now;
+            window_clocks <= window_clocks + 1'b1;
+          end
+
           if (s3_valid && resync_now) begin
-            state <= HUNT;
+            state <= search_found_next ? WINDOW : HUNT;
           end else if (s3_valid) begin
             first_after_sync <= 1'b0;
           end

@@ -155,6 +155,7 @@ module cfec_deskew_tb;
   int model_lost;
   bit model_pending;
   int model_resync_at;  // valid clock at which a decided resync takes effect
+  bit model_found;  // a start seen since the read time of the frame being decided
   bit [CORES-1:0] model_overflow_state;
   int model_resyncs;
   int model_overflows;
@@ -252,7 +253,7 @@ module cfec_deskew_tb;
     inside_limit = largest - smallest <= skew_limit;
 
     rule_late = 1'b0;
-    overflow  = '0;
+    overflow = '0;
     for (int lane = 0; lane < CORES; lane++) begin
       if (known[lane] && !far[lane] && !servable[lane]) begin
         if (inside_limit) rule_late = 1'b1;
@@ -323,8 +324,9 @@ module cfec_deskew_tb;
       end
     end
 
+    // The search of a resynchronization covers the starts from its boundary on
     if (model_state == M_RUN && model_resync_at == now) begin
-      model_state = M_HUNT;
+      model_state = model_found ? M_WINDOW : M_HUNT;
       model_resync_at = -1;
     end
 
@@ -361,6 +363,20 @@ module cfec_deskew_tb;
         if (model_position == 0) begin
           decide(now);
           model_read_count = (model_read_count + 1) & 32'hFFFF;
+          model_found = 1'b0;
+        end
+        if (model_resync_at >= 0) begin
+          if (!model_found) begin
+            if (any_start) begin
+              model_found = 1'b1;
+              model_target = first_count;
+              model_window = 1;
+              model_distance = 0;
+            end
+          end else begin
+            model_distance = target_started ? 0 : model_distance + 1;
+            model_window++;
+          end
         end
       end
     endcase
@@ -675,6 +691,7 @@ module cfec_deskew_tb;
     model_lost = 0;
     model_pending = 1'b0;
     model_resync_at = -1;
+    model_found = 1'b0;
     model_overflow_state = '0;
     model_resyncs = 0;
     model_overflows = 0;
