@@ -8,18 +8,18 @@ module cfec_proof_checker
     input logic clk,
     input logic rst_n,
 
-    input logic                                  fill_valid,
-    input slot_t                                 fill_slot,
-    input logic  [                    3:0]       fill_write_index,
-    input soft_t [     ROWS_PER_WRITE-1:0][N-1:0] fill_rows,
-    input logic                                  clear,
+    input logic                              fill_valid,
+    input slot_t                             fill_slot,
+    input logic  [               3:0]        fill_write_index,
+    input soft_t [ROWS_PER_WRITE-1:0][N-1:0] fill_rows,
+    input logic                              clear,
 
     input logic [      HELD_W-1:0] blocks_done,
     input logic [SLOT_COUNT_W-1:0] slot_count,
     input logic                    retiring_cleared,
 
-    input logic                     fill_stage_valid,
-    input slot_t                    fill_stage_slot,
+    input logic                                 fill_stage_valid,
+    input slot_t                                fill_stage_slot,
     input logic  [$clog2(WRITES_PER_BLOCK)-1:0] fill_stage_group,
 
     input logic [FLIP_PORTS-1:0] flip_valid,
@@ -27,7 +27,7 @@ module cfec_proof_checker
     input row_t [FLIP_PORTS-1:0] flip_column,
 
     input synd_t [STORES-1:0][N-1:0] stores,
-    input logic  [       N-1:0]      window_flips[SLOTS][N]
+    input logic  [     N-1:0]        window_flips[SLOTS][N]
 );
 
   // CONTRIBUTIONS
@@ -70,8 +70,11 @@ module cfec_proof_checker
 
   localparam contribution_table_t CONTRIBUTIONS = contribution_table();
 
-  // Values sampled before the first reset are not checked
+  // Values sampled before the first reset are not checked. The flag starts
+  // from its declared value, since nothing resets it.
+  /* verilator lint_off PROCASSINIT */
   logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
   always @(posedge clk) begin
     if (!rst_n) reset_seen <= 1'b1;
@@ -161,7 +164,7 @@ module cfec_proof_checker
       slot_t role;
       newer = slot_t'(store);
       older = newer - slot_t'(1);
-      role  = newer - fill_slot;
+      role = newer - fill_slot;
 
       older_rows[store] = older == fill_slot ? written_rows : {N{block_held(older)}};
       newer_rows[store] = newer == fill_slot ? written_rows : {N{block_held(newer)}};
@@ -200,7 +203,17 @@ module cfec_proof_checker
   end
 
   // PROPERTIES
-  for (genvar store = 0; store < STORES; store++) begin : g_store
+  // A proof run can take one store at a time. No store reads another, so the
+  // invariant of each store is inductive on its own.
+`ifdef CFEC_PROOF_STORE
+  localparam int FIRST_STORE = `CFEC_PROOF_STORE;
+  localparam int LAST_STORE = `CFEC_PROOF_STORE;
+`else
+  localparam int FIRST_STORE = 0;
+  localparam int LAST_STORE = STORES - 1;
+`endif
+
+  for (genvar store = FIRST_STORE; store <= LAST_STORE; store++) begin : g_store
     for (genvar entry = 0; entry < N; entry++) begin : g_entry
       a_store_matches_window :
       assert property (@(posedge clk) !reset_seen || stores[store][entry] == expected[store][entry])
@@ -244,24 +257,25 @@ module cfec_proof_checker
 endmodule
 
 bind cfec_proof_top cfec_proof_checker u_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .fill_valid      (fill.valid),
-    .fill_slot       (window_control.fill_slot),
+    .clk(clk),
+    .rst_n(rst_n),
+    .fill_valid(fill.valid),
+    .fill_slot(window_control.fill_slot),
     .fill_write_index(fill.write_index),
-    .fill_rows       (fill.rows),
+    .fill_rows(fill.rows),
     .fill_stage_valid(u_window.fill_write),
-    .fill_stage_slot (u_window.fill_slot),
+    .fill_stage_slot(u_window.fill_slot),
     .fill_stage_group(u_window.fill_group),
-    .clear           (store_control.clear),
-    .blocks_done     (blocks_done),
-    .slot_count      (slot_count),
+    .clear(store_control.clear),
+    .blocks_done(blocks_done),
+    .slot_count(slot_count),
     .retiring_cleared(retiring_cleared),
-    .flip_valid      (flips.valid),
-    .flip_row        (flips.row),
-    .flip_column     (flips.column),
-    .stores          (u_store.stores),
-    .window_flips    ('{
+    .flip_valid(flips.valid),
+    .flip_row(flips.row),
+    .flip_column(flips.column),
+    .stores(u_store.stores),
+    .window_flips(
+    '{
         u_window.g_slot[0].u_slot.flips,
         u_window.g_slot[1].u_slot.flips,
         u_window.g_slot[2].u_slot.flips,
@@ -270,5 +284,6 @@ bind cfec_proof_top cfec_proof_checker u_checker (
         u_window.g_slot[5].u_slot.flips,
         u_window.g_slot[6].u_slot.flips,
         u_window.g_slot[7].u_slot.flips
-    })
+    }
+    )
 );

@@ -7,25 +7,25 @@ module cfec_proof_top
     input logic clk,
     input logic rst_n,
 
-    input logic                  fill_request,
-    input soft_t [      N-1:0]   fill_soft,
-    input logic  [  MAG_W-1:0]   rel_threshold,
-    input logic                  clear_request,
-    input logic                  drain_request,
+    input logic              fill_request,
+    input soft_t [    N-1:0] fill_soft,
+    input logic  [MAG_W-1:0] rel_threshold,
+    input logic              clear_request,
+    input logic              drain_request,
 
-    input logic [BANKS-1:0]                   decode_request,
-    input logic [BANKS-1:0][DECODE_FLIPS-1:0] flip_request,
-    input logic [BANKS-1:0][DECODE_FLIPS-1:0][M-1:0] flip_position,  // codeword position
+    input logic [BANKS-1:0]                          decode_request,
+    input logic [BANKS-1:0][DECODE_FLIPS-1:0]        flip_request,
+    input logic [BANKS-1:0][DECODE_FLIPS-1:0][M-1:0] flip_position,   // codeword position
 
-    output synd_t [BANKS-1:0][ENGINE_LANES-1:0]                      read_syndromes,
-    output logic  [STORES-1:0]                                       store_zero,
-    output logic  [BANKS-1:0][ENGINE_LANES-1:0]                      lookup_touched,
-    output logic  [BANKS-1:0][ENGINE_LANES-1:0][         N-1:0]      row_marks,
-    output logic  [BANKS-1:0][ENGINE_LANES-1:0][         N-1:0]      column_marks,
-    output logic                                                     drain_valid,
-    output logic  [      3:0]                                        drain_row_group,
-    output logic  [ROWS_PER_WRITE-1:0][N-1:0]                        drain_bits,
-    output logic  [ROWS_PER_WRITE-1:0][N-1:0]                        drain_flips
+    output synd_t [         BANKS-1:0][ENGINE_LANES-1:0]        read_syndromes,
+    output logic  [        STORES-1:0]                          store_zero,
+    output logic  [         BANKS-1:0][ENGINE_LANES-1:0]        lookup_touched,
+    output logic  [         BANKS-1:0][ENGINE_LANES-1:0][N-1:0] row_marks,
+    output logic  [         BANKS-1:0][ENGINE_LANES-1:0][N-1:0] column_marks,
+    output logic                                                drain_valid,
+    output logic  [               3:0]                          drain_row_group,
+    output logic  [ROWS_PER_WRITE-1:0][           N-1:0]        drain_bits,
+    output logic  [ROWS_PER_WRITE-1:0][           N-1:0]        drain_flips
 );
 
   localparam int SLOT_COUNT_W = $clog2(ISSUE_SLOTS + 1);
@@ -159,7 +159,7 @@ module cfec_proof_top
     issue.slot_index = slot_count[3:0];
     issue.tile = slot_count[2:0];
     for (int bank = 0; bank < BANKS; bank++) begin
-      issue.bank_read[bank] = issue.advance && blocks_done >= HELD_W'(BANKS + 1 - bank);
+      issue.bank_read[bank]  = issue.advance && blocks_done >= HELD_W'(BANKS + 1 - bank);
       issue.bank_older[bank] = block_slot + slot_t'(SLOTS + bank - BANKS - 1);
       issue.bank_newer[bank] = block_slot + slot_t'(SLOTS + bank - BANKS);
       issue.bank_store[bank] = store_t'(issue.bank_newer[bank]);
@@ -170,7 +170,7 @@ module cfec_proof_top
   // A decode commits DECODE_DEPTH slots after its read. Commits in slots 0 to
   // 9 were read in the previous interval, whose roles were one block behind.
   logic                                 late;
-  logic  [3:0]                          read_slot_index;
+  logic  [      3:0]                    read_slot_index;
   row_t                                 entry;
   slot_t [BANKS-1:0]                    older_slot;
   slot_t [BANKS-1:0]                    newer_slot;

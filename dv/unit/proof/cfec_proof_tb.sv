@@ -35,25 +35,25 @@ module cfec_proof_tb;
   logic [ROWS_PER_WRITE-1:0][N-1:0] drain_flips;
 
   cfec_proof_top u_dut (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .fill_request       (fill_request),
-      .fill_soft          (fill_soft),
-      .rel_threshold      (rel_threshold),
-      .clear_request      (clear_request),
-      .drain_request      (drain_request),
-      .decode_request     (decode_request),
-      .flip_request       (flip_request),
-      .flip_position      (flip_position),
-      .read_syndromes     (read_syndromes),
-      .store_zero         (store_zero),
-      .lookup_touched     (lookup_touched),
-      .row_marks          (row_marks),
-      .column_marks       (column_marks),
-      .drain_valid        (drain_valid),
-      .drain_row_group    (drain_row_group),
-      .drain_bits         (drain_bits),
-      .drain_flips        (drain_flips)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fill_request   (fill_request),
+      .fill_soft      (fill_soft),
+      .rel_threshold  (rel_threshold),
+      .clear_request  (clear_request),
+      .drain_request  (drain_request),
+      .decode_request (decode_request),
+      .flip_request   (flip_request),
+      .flip_position  (flip_position),
+      .read_syndromes (read_syndromes),
+      .store_zero     (store_zero),
+      .lookup_touched (lookup_touched),
+      .row_marks      (row_marks),
+      .column_marks   (column_marks),
+      .drain_valid    (drain_valid),
+      .drain_row_group(drain_row_group),
+      .drain_bits     (drain_bits),
+      .drain_flips    (drain_flips)
   );
 
   // STIMULUS
@@ -81,7 +81,7 @@ module cfec_proof_tb;
     for (int bank = 0; bank < BANKS; bank++) begin
       decode_request[bank] = chance(decode_percent);
       for (int flip = 0; flip < 2; flip++) begin
-        flip_request[bank][flip] = chance(flip_percent);
+        flip_request[bank][flip]  = chance(flip_percent);
         flip_position[bank][flip] = M'($urandom_range(2 * N - 1));
       end
     end
@@ -167,7 +167,7 @@ module cfec_proof_tb;
         rst_n = 1'b1;
         drive_random();
         fill_request = 1'b1;
-        next_reset = cycle + RESET_GAP / 2 + $urandom_range(RESET_GAP);
+        next_reset   = cycle + RESET_GAP / 2 + $urandom_range(RESET_GAP);
       end
     end
 
@@ -176,8 +176,8 @@ module cfec_proof_tb;
     $display("proof: commits per bank %0d %0d %0d %0d %0d, %0d late, %0d discarded, %0d diagonal",
              bank_commits[0], bank_commits[1], bank_commits[2], bank_commits[3], bank_commits[4],
              late_commits, discarded_flips, diagonal_meets);
-    $display("proof: %0d resets, %0d in traffic, %0d writes in the first clock after one",
-             resets, resets_in_traffic, first_clock_fills);
+    $display("proof: %0d resets, %0d in traffic, %0d writes in the first clock after one", resets,
+             resets_in_traffic, first_clock_fills);
     if (full_windows == 0 || late_commits == 0 || discarded_flips == 0 || diagonal_meets == 0
         || resets_in_traffic == 0 || first_clock_fills == 0) begin
       $fatal(1, "proof: FAIL, the traffic missed a case the invariant must survive");

@@ -1,10 +1,6 @@
 TEST_TOP := cfec_proof_tb
 TEST_SV := -f rtl/cfec_proof.f \
-	rtl/checkers/cfec_ram_1p_checker.sv \
-	rtl/checkers/cfec_ram_1r1w_checker.sv \
-	rtl/checkers/cfec_clock_gate_checker.sv \
-	rtl/checkers/cfec_window_checker.sv \
-	formal/cfec_proof_checker.sv \
+	-f rtl/cfec_checkers_proof.f \
 	dv/unit/proof/proof.vlt \
 	dv/unit/proof/cfec_proof_tb.sv
 

@@ -4,10 +4,6 @@
 // store read only part of them
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*"
 
-// The checker starts from a declared first-edge flag, since it sees no reset
-// before the first one
-lint_off -rule PROCASSINIT -file "*formal/cfec_proof_checker.sv"
-
 // The unit outputs of the harness belong to the window and store tests, and
 // this testbench only checks the invariant
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/proof/cfec_proof_tb.sv"
