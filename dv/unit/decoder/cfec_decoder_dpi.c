@@ -10,6 +10,7 @@
 
 #define HISTORY 64
 #define MAX_ERRORS_SHOWN 20
+#define MAX_PLANNED 1024
 
 /* STIMULUS CASES */
 enum {
@@ -21,11 +22,13 @@ enum {
   CASE_STALL,
   CASE_RESET,
   CASE_NO_GATE,
-  CASE_LONG
+  CASE_LONG,
+  CASE_ERASURE
 };
 
 static const char *case_names[] = {"noiseless", "errors", "marks", "gaps",
-                                   "review", "stall", "reset", "nogate", "long"};
+                                   "review", "stall", "reset", "nogate", "long",
+                                   "erasure"};
 
 /* Per-block error plan */
 enum { PATTERN_NONE, PATTERN_SINGLE, PATTERN_THREE_ROW, PATTERN_FOUR_W1, PATTERN_STALL3,
@@ -91,6 +94,9 @@ typedef struct testbench {
   long reason_count[6];  /* flagged blocks by model flag reason */
   long epoch_completed;  /* blocks completed since the last reset */
   long drains_due;       /* drains of earlier epochs */
+  uint8_t erased_planned[MAX_PLANNED];  /* by receiver block, before any reset */
+  long erased_blocks;
+  long erased_checked;
 } testbench_t;
 
 static testbench_t tb;
@@ -164,6 +170,34 @@ static block_plan_t plan_block(long k) {
       plan.error_rate = uniform() * 0.01 * rate_scale();
       plan.reliable_error = 0.002;
       break;
+    case CASE_ERASURE:
+      /* Clean blocks with one marked write, mostly not the first */
+      switch (k) {
+        case 9:
+          plan.erased_write = 7;
+          break;
+        case 17:
+          plan.erased_write = 1;
+          break;
+        case 25:
+          plan.erased_write = CFEC_WRITES_PER_BLOCK - 1;
+          break;
+        case 26:
+          plan.erased_write = 4;
+          break;
+        case 33:
+          plan.erased_write = 0;
+          break;
+        case 41:
+          plan.erased_write = 12;
+          break;
+        case 50:
+          plan.erased_write = 9;
+          break;
+        default:
+          break;
+      }
+      break;
     case CASE_STALL:
       if (k == 10 || k == 30) plan.pattern = PATTERN_STALL3;
       if (k == 20) plan.pattern = PATTERN_STALL4;
@@ -183,7 +217,7 @@ static int plan_gap(void) {
     if (choice < 95) return below(40);
     return 100 + below(400);
   }
-  if (tb.test_case == CASE_MARKS || tb.test_case == CASE_LONG) {
+  if (tb.test_case == CASE_MARKS || tb.test_case == CASE_LONG || tb.test_case == CASE_ERASURE) {
     return below(4) == 0 ? below(3) : 0;
   }
   return 0;
@@ -428,6 +462,10 @@ int tb_next_write(int *gap, int *reset_clocks, svBitVecVal *soft, int *write_ind
   if (tb.write_index == 0) {
     memcpy(tb.previous_soft, tb.soft, (size_t)tb.n * tb.n);
     tb.plan = plan_block(tb.block_index);
+    if (tb.plan.erased_write >= 0 && tb.resets == 0 && tb.block_index < MAX_PLANNED) {
+      tb.erased_planned[tb.block_index] = 1;
+      tb.erased_blocks++;
+    }
     for (int i = 0; i < tb.plan.skip_before; i++) transmit_block();
     transmit_block();
     build_block();
@@ -515,6 +553,16 @@ void tb_block(int flagged, int frame_start) {
   }
   if (tb.expected.number == tb.w0_block && tb.resets == 0) {
     tb.w0_seen = tb.expected.reasons == CFEC_FLAG_W0_FLIP;
+  }
+  /* An erasure mark on any write flags the block */
+  if (tb.resets == 0 && tb.expected.number < MAX_PLANNED &&
+      tb.erased_planned[tb.expected.number]) {
+    tb.erased_checked++;
+    if (!flagged) fail("block %ld carried an erased write and is not flagged", tb.expected.number);
+    if (!(tb.expected.reasons & CFEC_FLAG_ERASED)) {
+      fail("block %ld carried an erased write and the model has no erasure reason",
+           tb.expected.number);
+    }
   }
   if (flagged != tb.expected.flagged) {
     fail("block %ld flagged %d, expected %d", tb.expected.number, flagged,
@@ -619,6 +667,16 @@ int tb_finish(int decoded_pulses, int uncorrectable_pulses, int64_t engine_decod
   }
   if (tb.test_case == CASE_NOISELESS && tb.rtl_flagged > 1) {
     fail("%ld flagged blocks in a noiseless run, only block 0 may be", tb.rtl_flagged);
+  }
+  if (tb.test_case == CASE_ERASURE) {
+    if (tb.erased_checked != tb.erased_blocks) {
+      fail("%ld of %ld blocks with an erased write left the design", tb.erased_checked,
+           tb.erased_blocks);
+    }
+    if (tb.rtl_flagged != 1 + tb.erased_checked) {
+      fail("%ld flagged blocks, expected block 0 and the %ld erased ones", tb.rtl_flagged,
+           tb.erased_checked);
+    }
   }
   long due = tb.drains_due + (tb.epoch_completed > 6 ? tb.epoch_completed - 6 : 0);
   if (tb.compared_blocks != due) {
