@@ -70,7 +70,9 @@ file list of each build.
      - 16
 
 The proof build (N = 8) contains the window memory and the syndrome store only
-and has no ports of its own beyond those of its proof harness.
+and has no ports of its own beyond those of its proof harness. It takes one
+row per write, so a block is 8 writes, and its harness keeps every interval at
+least 16 clocks long as the full and reduced builds do by construction.
 
 Top-level ports
 ---------------
