@@ -16,7 +16,7 @@ ifeq ($(COVERAGE),1)
 BUILD_DIR := $(REPO_ROOT)/build/coverage/$(TEST_NAME)
 TEST_BINARY := $(BUILD_DIR)/V$(TEST_TOP)
 COVERAGE_FILE ?= $(BUILD_DIR)/coverage.dat
-TEST_FLAGS += --coverage-line --coverage-user
+TEST_FLAGS += --coverage-line --coverage-user dv/coverage.vlt
 TEST_SV += -f rtl/cfec_covers.f
 TEST_PLUSARGS += +verilator+coverage+file+$(abspath $(COVERAGE_FILE))
 endif
