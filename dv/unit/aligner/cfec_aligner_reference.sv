@@ -70,6 +70,8 @@ package cfec_aligner_reference_pkg;
     int accepted_id;
     bit accepted_valid;
     int next_candidate;
+    int lock_clock;  // candidate clock of the first lock since restart, or -1
+    int unlock_words;  // words received at the last unlock, or -1
 
     function new();
       window_clocks = OH_CLOCKS + 1;
@@ -92,8 +94,26 @@ package cfec_aligner_reference_pkg;
       accepted_id = 0;
       accepted_valid = 0;
       next_candidate = 0;
+      lock_clock = -1;
+      unlock_words = -1;
       locks_lost = 0;
       frames_emitted = 0;
+    endfunction
+
+    // Datapath reset in mid-traffic keeps the counts of the run
+    function void reset();
+      int lost;
+      int emitted;
+      lost = locks_lost;
+      emitted = frames_emitted;
+      restart();
+      locks_lost = lost;
+      frames_emitted = emitted;
+    endfunction
+
+    function void enter_lock(int clock);
+      state = LOCK;
+      if (lock_clock < 0) lock_clock = clock;
     endfunction
 
     function bit sign(int symbol, int component);
@@ -169,6 +189,7 @@ package cfec_aligner_reference_pkg;
     function void unlock();
       state = HUNT;
       locks_lost++;
+      unlock_words = words.size();
       accepted_valid = 0;
       count_valid = 0;
       id_run = 0;
@@ -200,7 +221,7 @@ package cfec_aligner_reference_pkg;
           miss_run = 0;
           frame_clock = clock;
           position = 1;
-          if (lock_count <= 1) state = LOCK;
+          if (lock_count <= 1) enter_lock(clock);
           else state = CHECK;
         end else begin
           position = position == frame_clocks - 1 ? 0 : position + 1;
@@ -213,7 +234,7 @@ package cfec_aligner_reference_pkg;
         hit = word_found(clock, offset);
         if (state == CHECK) begin
           if (!hit) state = HUNT;
-          else if (match_run + 1 >= lock_count) state = LOCK;
+          else if (match_run + 1 >= lock_count) enter_lock(clock);
           else match_run++;
         end else if (hit) begin
           miss_run = 0;

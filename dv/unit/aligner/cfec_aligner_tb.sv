@@ -7,7 +7,13 @@ module cfec_aligner_tb;
   localparam int RUNS = 8;
   localparam int FRAMES = N >= 128 ? 14 : 24;
   localparam int SETTLE_CYCLES = 20;
-  localparam int WATCHDOG_CYCLES = RUNS * (FRAMES + 4) * (OH_CLOCKS + DATA_CLOCKS_3) * 2 + 2000;
+  localparam int RESET_RUNS = 2;
+  localparam int RESET_DELAYS = OH_CLOCKS + 2;  // reset points swept after an alignment word
+  localparam int RESET_SEGMENTS = 2 * RESET_DELAYS;
+  localparam int RESET_FRAMES = RESET_SEGMENTS * 6 + 4;
+  localparam int LOCK_SLACK = 2 * (OH_CLOCKS + 1) + 8;  // words by which the design may trail
+  localparam int WATCHDOG_CYCLES = (RUNS * (FRAMES + 4) + RESET_RUNS * RESET_FRAMES)
+      * (OH_CLOCKS + DATA_CLOCKS_3) * 2 + 2000;
 
   logic clk;
   logic rst_n;
@@ -16,6 +22,7 @@ module cfec_aligner_tb;
   int   words_checked;
   int   frames_checked;
   int   locks_lost_seen;
+  int   design_lock_words;
 
   cfec_cfg_if cfg ();
   cfec_soft_if soft_word ();
@@ -56,6 +63,7 @@ module cfec_aligner_tb;
   typedef logic [COMPONENTS-1:0][1:0][SOFT_W-1:0] symbol_t;
 
   symbol_t stream[$];
+  int word_starts[$];  // first symbol of each frame's alignment word
 
   function automatic soft_t random_soft(bit sign);
     return {sign, 2'($urandom_range(3))};
@@ -128,16 +136,17 @@ module cfec_aligner_tb;
     end
   endfunction
 
-  function automatic void build_stream(bit qam, bit three_core, int tolerance);
+  function automatic void build_stream(bit qam, bit three_core, int tolerance, int frames);
     int id;
     int count;
     int span;
     span = symbols_per_clock(qam);
     stream.delete();
+    word_starts.delete();
     repeat ($urandom_range(span * (OH_CLOCKS + DATA_CLOCKS_4))) stream.push_back(random_symbol());
     id = $urandom_range(CORES - 1);
     count = $urandom_range(65535);
-    for (int frame = 0; frame < FRAMES; frame++) begin
+    for (int frame = 0; frame < frames; frame++) begin
       int frame_id;
       frame_id = id;
       case ($urandom_range(
@@ -153,6 +162,7 @@ module cfec_aligner_tb;
         if ($urandom_range(1)) repeat ($urandom_range(1, span)) stream.push_back(random_symbol());
         else repeat ($urandom_range(1, span)) void'(stream.pop_back());
       end
+      word_starts.push_back(stream.size());
       add_frame(qam, three_core, tolerance, frame_id, count);
       count = (count + 1) % 65536;
     end
@@ -240,7 +250,7 @@ module cfec_aligner_tb;
     cfg.lock_count = 4'(reference.lock_count);
     cfg.unlock_count = 4'(reference.unlock_count);
     cfg.id_persist = 4'(reference.id_persist);
-    build_stream(qam, three_core, reference.tolerance);
+    build_stream(qam, three_core, reference.tolerance, FRAMES);
     clocks = stream.size() / symbols_per_clock(qam);
     locks_lost_seen = 0;
 
@@ -300,6 +310,173 @@ module cfec_aligner_tb;
         reference.frames_emitted, reference.locks_lost);
   endtask
 
+  // MID-TRAFFIC RESETS
+  // The design has received design_lock_words words when it first shows lock,
+  // so its lock must come from a candidate clock below that
+  function automatic void check_lock(int segment);
+    int received;
+    received = reference.words.size();
+    if (design_lock_words >= 0) begin
+      if (reference.lock_clock >= 0 ? reference.lock_clock >= design_lock_words
+          : reference.next_candidate >= design_lock_words) begin
+        fail($sformatf(
+             "segment %0d: locked after %0d words, the reference locks at clock %0d",
+             segment,
+             design_lock_words,
+             reference.lock_clock
+             ));
+      end
+    end else if (reference.lock_clock >= 0 && received > reference.lock_clock + LOCK_SLACK) begin
+      fail($sformatf(
+           "segment %0d: no lock %0d words after the reference locked at clock %0d",
+           segment,
+           received - reference.lock_clock,
+           reference.lock_clock
+           ));
+    end
+  endfunction
+
+  task automatic drive_word(bit qam, int clock);
+    word_t word;
+    bit erased;
+    word = clock_word(qam, clock);
+    erased = $urandom_range(29) == 0;
+    soft_word.valid = 1'b1;
+    soft_word.soft_bits = word;
+    soft_word.erased = erased;
+    reference.add_word(word, erased);
+  endtask
+
+  // rst_n falls a few clocks after an alignment word, with the next word of the
+  // stream waiting in the first clock after reset. Without the reset that word
+  // would be the alignment word one frame on, so stale history would lock early.
+  task automatic reset_run(int index);
+    bit qam;
+    bit three_core;
+    int span;
+    int clocks;
+    int frame;
+    int segment;
+    int reset_clock;
+    int cut_unlocks;
+    qam = index % 2 == 1;
+    three_core = $urandom_range(1);
+    span = symbols_per_clock(qam);
+    reference.restart();
+    reference.qam = qam;
+    reference.three_core = three_core;
+    reference.tolerance = $urandom_range(8);
+    reference.lock_count = 2 + $urandom_range(1);
+    reference.unlock_count = 1 + $urandom_range(3);
+    reference.id_persist = 1 + $urandom_range(3);
+    cfg.modulation = qam ? MOD_16QAM : MOD_QPSK;
+    cfg.three_core = three_core;
+    cfg.aw_tolerance = 6'(reference.tolerance);
+    cfg.lock_count = 4'(reference.lock_count);
+    cfg.unlock_count = 4'(reference.unlock_count);
+    cfg.id_persist = 4'(reference.id_persist);
+    build_stream(qam, three_core, reference.tolerance, RESET_FRAMES);
+    clocks = stream.size() / span;
+    locks_lost_seen = 0;
+    cut_unlocks = 0;
+
+    @(negedge clk);
+    check_lane();
+    rst_n = 1'b0;
+    soft_word.valid = 1'b0;
+    repeat (3) begin
+      @(negedge clk);
+      check_lane();
+    end
+    reference.expected.delete();
+    rst_n = 1'b1;
+    design_lock_words = -1;
+
+    // Reset points
+    frame = 1;
+    segment = 0;
+    reset_clock = word_starts[frame] / span + 1;
+
+    for (int clock = 0; clock < clocks;) begin
+      @(negedge clk);
+      check_lane();
+      if (lane.locked && design_lock_words < 0) design_lock_words = reference.words.size();
+
+      if (segment < RESET_SEGMENTS && clock == reset_clock) begin
+        int low_clocks;
+        check_lock(segment);
+
+        // Inputs during reset are ignored, so in the second sweep they carry noise
+        low_clocks = 1 + $urandom_range(2);
+        rst_n = 1'b0;
+        reference.expected.delete();
+        repeat (low_clocks) begin
+          soft_word.valid = segment >= RESET_DELAYS;
+          soft_word.soft_bits = {CORE_BITS{SOFT_W'($urandom)}};
+          soft_word.erased = $urandom_range(1);
+          @(negedge clk);
+          check_lane();
+        end
+
+        // An unlock decided just before the reset may never reach the port
+        if (reference.locks_lost == locks_lost_seen + cut_unlocks + 1
+            && reference.unlock_words >= 0
+            && reference.words.size() - reference.unlock_words <= LOCK_SLACK) begin
+          cut_unlocks++;
+        end
+        reference.reset();
+        design_lock_words = -1;
+        rst_n = 1'b1;
+        drive_word(qam, clock);
+        clock++;
+
+        segment++;
+        frame += reference.lock_count + 2 + $urandom_range(1);
+        if (frame < word_starts.size()) begin
+          reset_clock = word_starts[frame] / span + 1 + segment % RESET_DELAYS;
+        end
+        continue;
+      end
+
+      if ($urandom_range(99) < 80) begin
+        drive_word(qam, clock);
+        clock++;
+      end else begin
+        soft_word.valid = 1'b0;
+        soft_word.soft_bits = {CORE_BITS{SOFT_W'($urandom)}};
+        soft_word.erased = $urandom_range(1);
+      end
+    end
+    @(negedge clk);
+    check_lane();
+    soft_word.valid = 1'b0;
+    repeat (SETTLE_CYCLES) begin
+      @(negedge clk);
+      check_lane();
+    end
+    check_lock(segment);
+    if (segment < RESET_SEGMENTS) begin
+      fail($sformatf("reset run %0d: only %0d of %0d resets", index, segment, RESET_SEGMENTS));
+    end
+    if (reference.expected.size() != 0) begin
+      fail($sformatf("reset run %0d: %0d data clocks never came", index, reference.expected.size()
+           ));
+    end
+    if (locks_lost_seen + cut_unlocks != reference.locks_lost) begin
+      fail($sformatf(
+           "reset run %0d: lock lost %0d times and %0d cut by a reset, expected %0d",
+           index,
+           locks_lost_seen,
+           cut_unlocks,
+           reference.locks_lost
+           ));
+    end
+    $display(
+        "reset run %0d: %s, %0d cores, tolerance %0d, lock %0d, %0d resets, %0d frames, %0d locks lost, %0d cut by a reset",
+        index, qam ? "16QAM" : "QPSK", three_core ? 3 : 4, reference.tolerance,
+        reference.lock_count, segment, reference.frames_emitted, reference.locks_lost, cut_unlocks);
+  endtask
+
   initial begin
     errors = 0;
     words_checked = 0;
@@ -331,6 +508,7 @@ module cfec_aligner_tb;
     cfg.apply_load = 1'b0;
 
     for (int index = 0; index < RUNS; index++) run(index);
+    for (int index = 0; index < RESET_RUNS; index++) reset_run(index);
 
     $display("aligner test: %0d data clocks and %0d frames checked, %0d errors", words_checked,
              frames_checked, errors);
