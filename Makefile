@@ -28,7 +28,7 @@ TESTS ?=
 
 require = @command -v $(1) >/dev/null || { echo "error: $(1) not found on PATH" >&2; exit 1; }
 
-.PHONY: help lint elab test clean synth pnr formal coverage mutants model sweep \
+.PHONY: help lint elab test clean synth pnr formal coverage mutants sweep \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
@@ -40,7 +40,6 @@ help:
 	@echo "make formal     SymbiYosys proofs"
 	@echo "make coverage   line, branch and cover-point coverage"
 	@echo "make mutants    mutant runs against their tests"
-	@echo "make model      Murphi protocol models"
 	@echo "make sweep      decoder threshold sweep of the C model, report in build/sweep"
 	@echo "make clean      remove build/"
 
@@ -89,8 +88,8 @@ SYN_TOP ?= cfec_top
 synth:
 	FLOW_HOME=$(FLOW_HOME) bash syn/run_synth.sh $(SYN_BUILD) $(SYN_TOP)
 
-# LATER TARGETS
-pnr formal coverage mutants model:
+# SCRIPTED TARGETS
+pnr formal coverage mutants:
 	@test -f scripts/$@.sh || { echo "error: make $@ needs scripts/$@.sh, which does not exist yet" >&2; exit 1; }
 	bash scripts/$@.sh
 
