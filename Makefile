@@ -33,7 +33,7 @@ require = @command -v $(1) >/dev/null || { echo "error: $(1) not found on PATH" 
 
 help:
 	@echo "make lint       Verilator -Wall and slang on the full, reduced and proof builds"
-	@echo "make elab       Yosys elaboration of each build, failing on latches, loops and bad drivers"
+	@echo "make elab       Yosys elaboration of the reduced and proof builds (elab-full by hand), failing on latches, loops and bad drivers"
 	@echo "make test       every test in dv/tests.list (TESTS=\"names\" runs a subset)"
 	@echo "make synth      synthesis and timing of SYN_TOP in SYN_BUILD (default full cfec_top)"
 	@echo "make pnr        place and route in the OpenROAD flow"
