@@ -673,8 +673,11 @@ The deskew counts time in valid clocks. These rules fix the edges:
   read side sends nothing while it synchronizes.
 - The spread is the largest lead minus the smallest, over locked enabled lanes.
 - The lag rule applies only when every enabled lane is in time and mapped.
-- The lost rule counts frames in which no lane was served. With
-  ``LOST_FRAMES`` at 0 it resynchronizes at the first such frame.
+- The lost rule counts frames already read in which no lane was served, and
+  it resynchronizes at the next boundary. ``LOST_FRAMES`` at 0 acts as 1.
+- A locked lane with no frame start within one frame of the read count has no
+  lead. It is substituted and takes no part in the spread, the late-lane rule
+  or the overflow count.
 - Data clocks that a lane never wrote in a frame it started (because it
   unlocked) are substituted.
 - The first frame after the initial synchronization also carries the
@@ -721,7 +724,9 @@ Every field of the CFG registers is shadowed. Software writes the shadow set and
 then ``CTRL.APPLY``. The active set takes the shadow values at the next frame
 boundary of the deskew read side, or in the next clock while the read side is
 not synchronized, and ``STATUS.APPLY_PENDING`` is high until then. A shadow write in the same clock as the load is not taken into that load.
-A second apply while one is pending changes nothing. A change of modulation or
+A second apply while one is pending changes nothing. The active set governs the samples that enter
+the sample ports from the clock after the load. Samples already inside the
+front end keep the settings they entered with. A change of modulation or
 core count breaks traffic, because the far end changes its frames too. Lanes
 unlock and relock, the blocks in between are flagged, and the decoder never
 stops.
