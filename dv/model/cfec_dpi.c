@@ -243,6 +243,14 @@ int cfec_dpi_expected(int index, int beat, svBitVecVal *data, int *keep_bytes, i
   return 1;
 }
 
+/* Flag reasons (CFEC_FLAG_*) of one block of stream frame index, -1 when that
+   frame is not finished */
+int cfec_dpi_block_reasons(int index, int block) {
+  const cfec_expected_frame_t *frame = cfec_chain_frame(&dpi_chain, index);
+  if (!frame || block < 0 || block >= CFEC_BLOCKS_PER_FRAME) return -1;
+  return frame->block_reasons[block];
+}
+
 /* Transmitted payload of a beat */
 int cfec_dpi_payload(int frame_count, int beat, svBitVecVal *data) {
   const uint8_t *payload = cfec_channel_payload(&dpi_channel, frame_count);

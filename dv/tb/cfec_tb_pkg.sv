@@ -5,9 +5,14 @@ package cfec_tb_pkg;
   localparam int FACTORS_W = TRIBS * 8;
   localparam int BLOCK_PAYLOAD = N * PAYLOAD_BITS;
   localparam int LATENCY_LIMIT = 200;
+  localparam int LATENCY_FOLLOWERS = 7;  // blocks that must follow without a resynchronization
+  localparam int FLAG_START = 1 << 4;  // model flag reason of a start-marked block
 
   // MODEL AND CHANNEL
-  import "DPI-C" function int cfec_dpi_open(input string path, input int n);
+  import "DPI-C" function int cfec_dpi_open(
+    input string path,
+    input int n
+  );
   import "DPI-C" function longint cfec_dpi_case(input string key);
   import "DPI-C" function void cfec_dpi_clock(
     input int rst_n,
@@ -54,8 +59,18 @@ package cfec_tb_pkg;
     input int beat,
     output bit [TDATA_W-1:0] data
   );
-  import "DPI-C" function longint cfec_dpi_block_sent(input int frame_count, input int block);
-  import "DPI-C" function longint cfec_dpi_counter(input longint blocks, input int which);
+  import "DPI-C" function longint cfec_dpi_block_sent(
+    input int frame_count,
+    input int block
+  );
+  import "DPI-C" function int cfec_dpi_block_reasons(
+    input int index,
+    input int block
+  );
+  import "DPI-C" function longint cfec_dpi_counter(
+    input longint blocks,
+    input int which
+  );
   import "DPI-C" function longint cfec_dpi_blocks_drained();
   import "DPI-C" function void cfec_dpi_close();
 
@@ -71,9 +86,15 @@ package cfec_tb_pkg;
     logic [TKEEP_W-1:0] keep;
     logic               last;
     logic [TUSER_W-1:0] user;
-    longint             offered;  // clock in which the beat was first offered
+    longint             offered;         // clock in which the beat was first offered
     int                 reset_boundary;
   } beat_t;
+
+  typedef struct {
+    int     index;    // stream frame
+    int     block;
+    longint latency;
+  } latency_t;
 
   function automatic logic [TKEEP_W-1:0] keep_mask(int bytes);
     logic [TKEEP_W-1:0] mask;
@@ -86,29 +107,29 @@ package cfec_tb_pkg;
   class cfec_scoreboard;
     localparam int SKIP_AHEAD = 8;
 
-    beat_t  queue[$];
-    int     errors;
-    int     checked_beats;
-    int     flagged_beats;
-    int     frames_done;
-    int     truncations;
-    int     reset_closures;
-    int     skipped_frames;
-    longint dropped_beats;  // beats the model made that the sink never saw
-    int     unchecked_after_reset;
-    longint max_latency;
-    int     latency_blocks;
-    longint frame_latency[int];  // largest block latency of each transmitter frame
+    beat_t    queue                                                                [$];
+    int       errors;
+    int       checked_beats;
+    int       flagged_beats;
+    int       frames_done;
+    int       truncations;
+    int       reset_closures;
+    int       skipped_frames;
+    longint   dropped_beats;  // beats the model made that the sink never saw
+    int       unchecked_after_reset;
+    longint   max_latency;
+    int       latency_blocks;
+    latency_t latencies                                                            [$];
 
-    int     frame_index;  // expected stream index of the open frame
-    int     beat_index;  // next beat of the open frame
-    int     frame_count;  // transmitter frame of the open frame
-    bit     allow_skip;  // whole frames may be missing (truncation, presetn)
-    bit     after_reset;  // frames before reset_boundary may be missing or cut
-    bit     unknown_frame;  // a frame cut by rst_n that the model never finished
-    bit     measure_latency;
-    int     reset_boundary;
-    int     error_prints;
+    int       frame_index;  // expected stream index of the open frame
+    int       beat_index;  // next beat of the open frame
+    int       frame_count;  // transmitter frame of the open frame
+    bit       allow_skip;  // whole frames may be missing (truncation, presetn)
+    bit       after_reset;  // frames before reset_boundary may be missing or cut
+    bit       unknown_frame;  // a frame cut by rst_n that the model never finished
+    bit       measure_latency;
+    int       reset_boundary;
+    int       error_prints;
 
     function new();
       max_latency = -1;
@@ -134,7 +155,9 @@ package cfec_tb_pkg;
       int keep_bytes, is_last, flagged, count, beats;
       waiting = 1'b0;
       for (int index = frame_index; index <= last; index++) begin
-        if (cfec_dpi_expected(index, 0, data, keep_bytes, is_last, flagged, count, beats) == 0) begin
+        if (cfec_dpi_expected(
+                index, 0, data, keep_bytes, is_last, flagged, count, beats
+            ) == 0) begin
           waiting = 1'b1;
           return -1;
         end
@@ -148,7 +171,9 @@ package cfec_tb_pkg;
       bit [TDATA_W-1:0] data;
       int keep_bytes, is_last, flagged, count, beats;
       for (int index = first; index < last; index++) begin
-        if (cfec_dpi_expected(index, 0, data, keep_bytes, is_last, flagged, count, beats) != 0) begin
+        if (cfec_dpi_expected(
+                index, 0, data, keep_bytes, is_last, flagged, count, beats
+            ) != 0) begin
           dropped_beats += longint'(beats);
         end
       end
@@ -193,8 +218,8 @@ package cfec_tb_pkg;
         end else if (after_reset) begin
           unknown_frame = 1'b1;
         end else begin
-          error($sformatf("frame start matches no expected frame from stream index %0d",
-                          frame_index));
+          error($sformatf("frame start matches no expected frame from stream index %0d", frame_index
+                ));
           allow_skip = 1'b0;
         end
       end
@@ -233,8 +258,8 @@ package cfec_tb_pkg;
           dropped_beats += longint'(beats) - longint'(beat_index) - 1;
           allow_skip = 1'b1;
           if (beat.data != expected_data) begin
-            error($sformatf("truncated beat %0d of frame %0d differs from the model", beat_index,
-                            count));
+            error($sformatf(
+                  "truncated beat %0d of frame %0d differs from the model", beat_index, count));
           end
         end
         checked_beats++;
@@ -247,10 +272,17 @@ package cfec_tb_pkg;
         bit [TDATA_W-1:0] sent;
         bit known;
         known = cfec_dpi_payload(count, beat_index, sent) != 0;
-        error($sformatf("tdata of beat %0d of frame %0d (stream index %0d) differs from the model in %0d bits%s",
-                        beat_index, count, frame_index, $countones(beat.data ^ expected_data),
-                        !known ? "" : (expected_data == sent ? ", the model's beat is the payload"
-                                                             : ", the model's beat is not the payload")));
+        error($sformatf(
+              "tdata of beat %0d of frame %0d (stream index %0d) differs from the model in %0d bits%s",
+              beat_index,
+              count,
+              frame_index,
+              $countones(
+                  beat.data ^ expected_data
+              ),
+              !known ? "" : (expected_data == sent ? ", the model's beat is the payload"
+                                                             : ", the model's beat is not the payload")
+              ));
         if (beat_index == 0) begin
           $display("%t scoreboard: the design's frame is nearest to transmitted frame %0d", $time,
                    cfec_dpi_identify(beat.data));
@@ -263,8 +295,13 @@ package cfec_tb_pkg;
         error($sformatf("tlast of beat %0d of frame %0d is %0d", beat_index, count, beat.last));
       end
       if (beat.user[TUSER_FLAGGED] != (flagged != 0)) begin
-        error($sformatf("tuser[0] of beat %0d of frame %0d is %0d, the model says %0d",
-                        beat_index, count, beat.user[TUSER_FLAGGED], flagged));
+        error($sformatf(
+              "tuser[0] of beat %0d of frame %0d is %0d, the model says %0d",
+              beat_index,
+              count,
+              beat.user[TUSER_FLAGGED],
+              flagged
+              ));
       end
 
       // Unflagged beats carry the transmitted payload
@@ -272,8 +309,11 @@ package cfec_tb_pkg;
         if (cfec_dpi_payload(count, beat_index, payload) == 0) begin
           error($sformatf("frame %0d was never transmitted", count));
         end else if (beat.data != payload) begin
-          error($sformatf("unflagged beat %0d of frame %0d differs from the transmitted payload",
-                          beat_index, count));
+          error($sformatf(
+                "unflagged beat %0d of frame %0d differs from the transmitted payload",
+                beat_index,
+                count
+                ));
         end
       end else begin
         flagged_beats++;
@@ -289,9 +329,7 @@ package cfec_tb_pkg;
             latency = beat.offered - (sent + 1);
             latency_blocks++;
             if (latency > max_latency) max_latency = latency;
-            if (!frame_latency.exists(count) || latency > frame_latency[count]) begin
-              frame_latency[count] = latency;
-            end
+            latencies.push_back('{frame_index, block, latency});
           end
         end
       end
@@ -305,14 +343,38 @@ package cfec_tb_pkg;
       return 1'b1;
     endfunction
 
-    // Largest latency over the frames from the last synchronization on, which
-    // excludes blocks held in the window through a synchronization gap
-    function longint settled_latency(int first_frame);
-      longint latency = -1;
-      foreach (frame_latency[count]) begin
-        if (count >= first_frame && frame_latency[count] > latency) latency = frame_latency[count];
+    // A block waits through the synchronization gap when one of the blocks
+    // that follow it carries a start mark. A frame the model has not finished
+    // counts as no start.
+    function bit held_by_resync(latency_t entry);
+      for (int later = 1; later <= LATENCY_FOLLOWERS; later++) begin
+        int position;
+        int reasons;
+        position = entry.block + later;
+        reasons = cfec_dpi_block_reasons(entry.index + position / BLOCKS_PER_FRAME,
+                                         position % BLOCKS_PER_FRAME);
+        if (reasons > 0 && (reasons & FLAG_START) != 0) return 1'b1;
       end
-      return latency;
+      return 1'b0;
+    endfunction
+
+    // Largest latency of the blocks followed by seven blocks without a
+    // resynchronization (steady) and of the others (held)
+    function void split_latency(output longint steady, output int steady_blocks,
+                                output longint held, output int held_blocks);
+      steady = -1;
+      held = -1;
+      steady_blocks = 0;
+      held_blocks = 0;
+      foreach (latencies[i]) begin
+        if (held_by_resync(latencies[i])) begin
+          held_blocks++;
+          if (latencies[i].latency > held) held = latencies[i].latency;
+        end else begin
+          steady_blocks++;
+          if (latencies[i].latency > steady) steady = latencies[i].latency;
+        end
+      end
     endfunction
 
     function void process();

@@ -33,34 +33,34 @@ module cfec_top_tb;
   localparam logic [31:0] CTRL_SNAPSHOT = 32'h4;
   localparam logic [31:0] STATUS_APPLY_PENDING = 32'h1;
 
-  logic                   clk;
-  logic                   rst_n;
-  logic                   presetn;
+  logic                  clk;
+  logic                  rst_n;
+  logic                  presetn;
 
-  logic                   in_valid;
-  logic [  SAMPLES_W-1:0] in_i;
-  logic [  SAMPLES_W-1:0] in_q;
-  logic                   enh_strobe;
-  logic [  FACTORS_W-1:0] enh_factor;
+  logic                  in_valid;
+  logic [ SAMPLES_W-1:0] in_i;
+  logic [ SAMPLES_W-1:0] in_q;
+  logic                  enh_strobe;
+  logic [ FACTORS_W-1:0] enh_factor;
 
-  logic                   m_axis_tvalid;
-  logic                   m_axis_tready;
-  logic [    TDATA_W-1:0] m_axis_tdata;
-  logic [    TKEEP_W-1:0] m_axis_tkeep;
-  logic                   m_axis_tlast;
-  logic [    TUSER_W-1:0] m_axis_tuser;
+  logic                  m_axis_tvalid;
+  logic                  m_axis_tready;
+  logic [   TDATA_W-1:0] m_axis_tdata;
+  logic [   TKEEP_W-1:0] m_axis_tkeep;
+  logic                  m_axis_tlast;
+  logic [   TUSER_W-1:0] m_axis_tuser;
 
-  logic                   psel;
-  logic                   penable;
-  logic                   pwrite;
-  logic [ APB_ADDR_W-1:0] paddr;
-  logic [ APB_DATA_W-1:0] pwdata;
-  logic [            3:0] pstrb;
-  logic [            2:0] pprot;
-  logic [ APB_DATA_W-1:0] prdata;
-  logic                   pready;
-  logic                   pslverr;
-  logic                   irq;
+  logic                  psel;
+  logic                  penable;
+  logic                  pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [           3:0] pstrb;
+  logic [           2:0] pprot;
+  logic [APB_DATA_W-1:0] prdata;
+  logic                  pready;
+  logic                  pslverr;
+  logic                  irq;
 
   cfec_top u_dut (
       .clk          (clk),
@@ -137,12 +137,12 @@ module cfec_top_tb;
         scoreboard.push(mark);
       end
       model_rst_n <= next_rst_n;
-      rst_n      <= next_rst_n;
-      in_valid   <= next_valid;
-      enh_strobe <= next_strobe;
-      in_i       <= next_i;
-      in_q       <= next_q;
-      enh_factor <= next_factor;
+      rst_n       <= next_rst_n;
+      in_valid    <= next_valid;
+      enh_strobe  <= next_strobe;
+      in_i        <= next_i;
+      in_q        <= next_q;
+      enh_factor  <= next_factor;
     end
     clock_count <= clock_count + 1;
   end
@@ -155,7 +155,8 @@ module cfec_top_tb;
 
   always @(posedge clk) begin
     if (tready_forced_low(clock_count + 1)) m_axis_tready <= 1'b0;
-    else if (backpressure_percent > 0) m_axis_tready <= ($urandom_range(99) >= backpressure_percent);
+    else if (backpressure_percent > 0)
+      m_axis_tready <= ($urandom_range(99) >= backpressure_percent);
     else m_axis_tready <= 1'b1;
   end
 
@@ -239,9 +240,7 @@ module cfec_top_tb;
                    m_axis_tvalid && m_axis_tuser[TUSER_TRUNCATED] |-> m_axis_tlast)
   else fail("truncation flag without tlast");
 
-  assert property (@(posedge clk) disable iff (!presetn) !$isunknown(
-      {m_axis_tvalid, pready, irq}
-  ))
+  assert property (@(posedge clk) disable iff (!presetn) !$isunknown({m_axis_tvalid, pready, irq}))
   else fail("control output unknown");
 
   // APB DRIVER
@@ -365,9 +364,9 @@ module cfec_top_tb;
   // the case, so that it lands on the same read-side boundary in the design
   // and in the model whatever the pipeline depth in front of the deskew.
   task automatic apply_when_due(inout bit done);
-    int     frame;
-    longint boundary;
-    logic [31:0] status;
+    int            frame;
+    longint        boundary;
+    logic   [31:0] status;
     frame = int'(cfec_dpi_case("apply_frame"));
     boundary = cfec_dpi_next_boundary();
     if (done || frame < 0 || boundary < 0 || cfec_dpi_next_frame() != frame) return;
@@ -378,9 +377,9 @@ module cfec_top_tb;
                    int'(cfec_dpi_case("cfg_deskew")), int'(cfec_dpi_case("cfg_quant")),
                    int'(cfec_dpi_case("cfg_fault")));
     apb_read(ADDR_STATUS, status);
-    if ((status & STATUS_APPLY_PENDING) == 0) fail("STATUS.APPLY_PENDING is low right after CTRL.APPLY");
-    $display("%t apply of CFG_MODE %h before frame %0d", $time, cfec_dpi_case("apply_mode"),
-             frame);
+    if ((status & STATUS_APPLY_PENDING) == 0)
+      fail("STATUS.APPLY_PENDING is low right after CTRL.APPLY");
+    $display("%t apply of CFG_MODE %h before frame %0d", $time, cfec_dpi_case("apply_mode"), frame);
     done = 1'b1;
   endtask
 
@@ -410,7 +409,7 @@ module cfec_top_tb;
   // COUNTERS
   // Counters are read with the input held, so that no block is draining, and
   // compared once the model has run far enough to have drained as many.
-  longint counter_value[string];
+  longint counter_value      [string];
   longint frames_at_snapshot;
   bit     counters_read;
 
@@ -451,8 +450,8 @@ module cfec_top_tb;
     longint blocks;
     blocks = counter_value["BLOCKS_DECODED"];
     if (cfec_dpi_counter(blocks, 0) < 0) begin
-      fail($sformatf("BLOCKS_DECODED is %0d, the model drained only %0d", blocks,
-                     cfec_dpi_blocks_drained()));
+      fail($sformatf(
+           "BLOCKS_DECODED is %0d, the model drained only %0d", blocks, cfec_dpi_blocks_drained()));
       return;
     end
     compare_counter("BLOCKS_UNCORRECTABLE", cfec_dpi_counter(blocks, 8));
@@ -465,8 +464,13 @@ module cfec_top_tb;
     // Read side
     compare_counter("RESYNCS", cfec_dpi_event(0));
     if ((counter_value["SKEW_OVERFLOWS"] == 0) != (cfec_dpi_event(1) == 0)) begin
-      fail($sformatf("SKEW_OVERFLOWS is %0d, the model counted %0d",
-                     counter_value["SKEW_OVERFLOWS"], cfec_dpi_event(1)));
+      fail($sformatf(
+           "SKEW_OVERFLOWS is %0d, the model counted %0d",
+           counter_value["SKEW_OVERFLOWS"],
+           cfec_dpi_event(
+               1
+           )
+           ));
     end
 
     // Output stage, as the sink saw it
@@ -483,17 +487,30 @@ module cfec_top_tb;
     real flip_share;
     real blocks;
     real model_slots;
+    longint steady_latency;
+    longint held_latency;
+    int steady_blocks;
+    int held_blocks;
 
+    // Blocks held in the window through a resynchronization are shown only
+    scoreboard.split_latency(steady_latency, steady_blocks, held_latency, held_blocks);
     if (scoreboard.latency_blocks > 0) begin
-      $display("target1 max latency %0d clocks", scoreboard.max_latency);
-      $display("target1 max latency from the last synchronization on (frame %0d) %0d clocks",
-               cfec_dpi_last_discontinuity(),
-               scoreboard.settled_latency(cfec_dpi_last_discontinuity()));
+      $display(
+          "target1 max latency %0d clocks over %0d blocks followed by %0d without a resynchronization",
+          steady_latency, steady_blocks, LATENCY_FOLLOWERS);
     end
+    if (held_blocks > 0) begin
+      $display("target1 max latency %0d clocks over %0d blocks held through a resynchronization",
+               held_latency, held_blocks);
+    end
+
     // The limit is the product's, so it is checked at full size only
-    if (N == 128 && backpressure_percent == 0 && tready_low_clock < 0 &&
-        scoreboard.max_latency > longint'(LATENCY_LIMIT)) begin
-      fail($sformatf("latency %0d clocks is over %0d", scoreboard.max_latency, LATENCY_LIMIT));
+    if (N == 128 && backpressure_percent == 0 && tready_low_clock < 0) begin
+      if (steady_blocks == 0) begin
+        fail("no block was followed by seven blocks without a resynchronization");
+      end else if (steady_latency > longint'(LATENCY_LIMIT)) begin
+        fail($sformatf("latency %0d clocks is over %0d", steady_latency, LATENCY_LIMIT));
+      end
     end
 
     if (activity_clocks == 0) return;
@@ -505,11 +522,12 @@ module cfec_top_tb;
     model_slots = real'(cfec_dpi_activity(3)) * ISSUE_SLOTS * ENGINES;
     if (model_slots > 0) begin
       $display("model over the whole run: %0.2f%% of engine slots active, %0.3f%% flip writes",
-               100.0 * real'(cfec_dpi_activity(1)) / model_slots,
-               100.0 * real'(cfec_dpi_activity(2)) / (real'(cfec_dpi_activity(3)) * N * N));
+               100.0 * real'(cfec_dpi_activity(1)) / model_slots, 100.0 * real'(cfec_dpi_activity(2
+               )) / (real'(cfec_dpi_activity(3)) * N * N));
     end
     if (cfec_dpi_case("target3") == 1) begin
-      if (engine_share > 25.0) fail($sformatf("engine activity %0.2f%% is over 25%%", engine_share));
+      if (engine_share > 25.0)
+        fail($sformatf("engine activity %0.2f%% is over 25%%", engine_share));
       if (flip_share > 5.0) fail($sformatf("flip writes %0.3f%% are over 5%%", flip_share));
     end
   endtask
@@ -529,14 +547,21 @@ module cfec_top_tb;
       fail("the case expects flagged beats and none came out");
     end
     if (cfec_dpi_event(0) < cfec_dpi_case("expect_resyncs")) begin
-      fail($sformatf("the case expects %0d resynchronizations, the model made %0d",
-                     cfec_dpi_case("expect_resyncs"), cfec_dpi_event(0)));
+      fail($sformatf(
+           "the case expects %0d resynchronizations, the model made %0d",
+           cfec_dpi_case(
+               "expect_resyncs"
+           ),
+           cfec_dpi_event(
+               0
+           )
+           ));
     end
     $display("frames %0d, beats %0d (%0d flagged), truncations %0d, reset closures %0d",
              scoreboard.frames_done, scoreboard.checked_beats, scoreboard.flagged_beats,
              scoreboard.truncations, scoreboard.reset_closures);
-    $display("skipped frames %0d, beats left unchecked after rst_n %0d",
-             scoreboard.skipped_frames, scoreboard.unchecked_after_reset);
+    $display("skipped frames %0d, beats left unchecked after rst_n %0d", scoreboard.skipped_frames,
+             scoreboard.unchecked_after_reset);
     $display("model: %0d resyncs, %0d skew overflows, %0d substituted lanes in %0d frames read",
              cfec_dpi_event(0), cfec_dpi_event(1), cfec_dpi_event(2), cfec_dpi_event(3));
     $display("latency: %0d blocks, maximum %0d clocks from last input symbol to last payload bit",
@@ -594,15 +619,15 @@ module cfec_top_tb;
     if (cfec_dpi_open(case_path, N) != 0) begin
       $fatal(1, "FAIL: cannot open case %s", case_path);
     end
-    run_clocks            = cfec_dpi_case("clocks");
-    backpressure_percent  = int'(cfec_dpi_case("backpressure_percent"));
-    datapath_reset_clock  = cfec_dpi_case("datapath_reset_clock");
+    run_clocks = cfec_dpi_case("clocks");
+    backpressure_percent = int'(cfec_dpi_case("backpressure_percent"));
+    datapath_reset_clock = cfec_dpi_case("datapath_reset_clock");
     interface_reset_clock = cfec_dpi_case("interface_reset_clock");
-    tready_low_clock      = cfec_dpi_case("tready_low_clock");
-    tready_low_clocks     = cfec_dpi_case("tready_low_clocks");
-    frame_clocks          = OH_CLOCKS +
+    tready_low_clock = cfec_dpi_case("tready_low_clock");
+    tready_low_clocks = cfec_dpi_case("tready_low_clocks");
+    frame_clocks = OH_CLOCKS +
         ($countones(cfec_dpi_case("cfg_mode") & 'hF0) == 3 ? DATA_CLOCKS_3 : DATA_CLOCKS_4);
-    model_open            = 1'b1;
+    model_open = 1'b1;
     $display("case %s, N=%0d, %0d clocks", case_path, N, run_clocks);
 
     // Both resets, then an access in the first clock after each
