@@ -17,11 +17,14 @@ mkdir -p "$DATA" "$LOGS"
 
 # RTL TESTS
 # Tests with a known issue are left out, and so are the model and Python
-# checks, which run no RTL.
+# checks, which run no RTL. The full-size top-level tests are left out too,
+# because their coverage build takes well over an hour. The same source lines
+# run in the reduced top and in the full-size unit tests.
 awk -F'|' '
   /^[[:space:]]*(#|$)/ { next }
   {
     for (field = 1; field <= 3; field++) gsub(/^[[:space:]]+|[[:space:]]+$/, "", $field)
+    if ($2 ~ /dv\/tb\/top\.mk/ && $2 ~ /N=128/) next
     if ($3 == "" && $2 ~ /dv\/(unit|tb)\//) print $1 "\t" $2
   }' dv/tests.list > "$OUT/tests.txt"
 
