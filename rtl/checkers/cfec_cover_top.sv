@@ -11,10 +11,10 @@ module cfec_cover_top
     input logic                    m_axis_tready,
     input logic [TUSER_W-1:0]      m_axis_tuser,
     input logic                    deskew_synced,
-    input logic [  CORES-1:0]      lane_locked,
     input logic [  CORES-1:0]      lock_lost,
     input logic [  CORES-1:0]      fault_entered,
-    input logic [  CORES-1:0][1:0] core_id,
+    input logic [  CORES-1:0]      logical_mapped,
+    input logic [  CORES-1:0][1:0] logical_source,
     input logic                    modulation,
     input logic [  CORES-1:0]      core_enable
 );
@@ -26,7 +26,7 @@ module cfec_cover_top
 
   always_comb begin
     for (int core = 0; core < CORES; core++) begin
-      swapped[core] = lane_locked[core] && core_id[core] != 2'(core);
+      swapped[core] = logical_mapped[core] && logical_source[core] != 2'(core);
     end
   end
 
@@ -84,19 +84,19 @@ module cfec_cover_top
 endmodule
 
 bind cfec_top cfec_cover_top u_cover (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .presetn      (presetn),
-    .psel         (psel),
-    .penable      (penable),
-    .m_axis_tvalid(m_axis_tvalid),
-    .m_axis_tready(m_axis_tready),
-    .m_axis_tuser (m_axis_tuser),
-    .deskew_synced(status.deskew_synced),
-    .lane_locked  (status.lane_locked),
-    .lock_lost    (status.lock_lost),
-    .fault_entered(status.fault_entered),
-    .core_id      (status.core_id),
-    .modulation   (cfg.modulation),
-    .core_enable  (cfg.core_enable)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .presetn       (presetn),
+    .psel          (psel),
+    .penable       (penable),
+    .m_axis_tvalid (m_axis_tvalid),
+    .m_axis_tready (m_axis_tready),
+    .m_axis_tuser  (m_axis_tuser),
+    .deskew_synced (status.deskew_synced),
+    .lock_lost     (status.lock_lost),
+    .fault_entered (status.fault_entered),
+    .logical_mapped(u_deskew.logical_mapped),
+    .logical_source(u_deskew.logical_source),
+    .modulation    (cfg.modulation),
+    .core_enable   (cfg.core_enable)
 );
