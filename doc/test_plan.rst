@@ -1,0 +1,516 @@
+Cuamba-FEC test plan
+====================
+
+Cuamba-FEC is checked at two levels. The top-level testbench drives the
+equalized samples of four cores from the C channel and compares every output
+beat, flag and counter with the C reference model over DPI. The units that are
+hardest to reach from the ports have testbenches of their own, each against a
+reference written from the interface specification. Expected values never come
+from the design. Bound checker modules carry the assertions, and they are on
+in every run.
+
+Every test is a line of ``dv/tests.list`` and runs with ``make test``. A test
+that fails stays in the list with its reason in the third column until it is
+fixed. Seeds are fixed, so every run of a test sees the same stimulus.
+
+Testbenches
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Testbench
+     - Design under test
+     - Reference
+   * - ``cfec_top_tb``
+     - ``cfec_top``
+     - C reference model and C channel, whole chain bit-exact
+   * - ``cfec_combiner_tb``
+     - tracker and four combiners
+     - group-level reference of the tracker and quantizer rules, with NumPy
+       holding the combiner to floating point (``combiner_numpy``)
+   * - ``cfec_aligner_tb``
+     - one aligner
+     - word-level reference of the hunt, check and lock rules
+   * - ``cfec_deskew_tb``
+     - deskew and lane reorder
+     - valid-clock model of the read-side rules
+   * - ``cfec_interleaver_tb``
+     - interleaver
+     - stream model of the row map and the gearbox
+   * - ``cfec_window_tb``
+     - window memory
+     - behavioural model of the eight slots
+   * - ``cfec_bdd_engine_tb``, ``cfec_engine_bank_tb``
+     - one engine, one bank
+     - C decoder of the decision table (``dv/unit/engine``)
+   * - ``cfec_decoder_tb``
+     - decoder (scheduler, store, window, banks, arbiter)
+     - C decoder model with the schedule, depth and drop rules
+   * - ``cfec_decoder_smoke_tb``
+     - decoder
+     - independent C braid encoder
+   * - ``cfec_output_tb``
+     - deframer and output stage
+     - payload and FIFO reference of the output rules
+   * - ``cfec_regs_tb``
+     - register block
+     - register map as specified
+   * - ``cfec_ram_tb``
+     - RAM and clock-gate wrappers, both views
+     - exerciser models
+
+galois checks the component encoder and the t=2 decoder (``code_galois``), and
+the C model runs on its own for the noisy chain (``model_chain_noisy_n32``,
+``model_chain_noisy_n128``).
+
+Coverage
+--------
+
+``make coverage`` rebuilds every test of ``dv/tests.list`` that runs RTL and
+has no known issue, with Verilator line and cover-point coverage, and runs it
+once. The full-size top-level tests are left out, because their coverage
+build takes well over an hour. Their source lines run in the reduced top and
+in the full-size unit tests. It merges the databases, writes an annotated copy of the sources to
+``build/coverage/annotated`` and checks these targets:
+
+- 90% of the line points and 90% of the branch points of ``rtl/``, summed over
+  all files, with testbenches, checkers and cover modules left out;
+- every cover point named in this plan is hit at least once;
+- every test passes and writes its database.
+
+A line point is one of the statement blocks that Verilator counts. A branch
+point is one arm of an ``if``, a ``case`` item or one side of a conditional
+operator. A point counts once, however many instances and builds contain it,
+and it is hit when any of them hit it. The full and reduced builds therefore
+add up on the same source lines.
+
+Exclusions are listed in ``dv/coverage_waivers.txt``, one file or line range
+per line, each with its reason. Only points that no simulation can hit are
+excluded: functions that set constants at elaboration, arms that the design
+cannot reach, and the simulation models of the platform macros. An exclusion
+that matches no point is reported, so that the list does not go stale when
+the RTL moves.
+
+Cover points are ``cover property`` statements in one bound module per unit
+(``rtl/checkers/cfec_cover_*.sv``, listed in ``rtl/cfec_covers.f``). They are
+compiled into the coverage builds only. Testbenches and checkers are built
+without line coverage (``dv/coverage.vlt``), because instrumenting them makes
+the full-size builds several times slower.
+
+Front end
+---------
+
+Combiner and tracker
+^^^^^^^^^^^^^^^^^^^^
+
+We check the demapping and quantizer thresholds of both modulations against
+the reference on random samples and noise-enhancement factors, and the
+combiner's soft bits against floating point in NumPy. The tracker phases change
+the fault level, so cores enter and leave the fault state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Feature or case
+     - Test
+     - Cover points
+   * - QPSK and 16QAM demapping, thresholds per group
+     - ``combiner_n32``, ``combiner_n128``, ``combiner_numpy``
+     - ``c_qam_word``
+   * - EWMA, group timing and a strobe that cuts a group short
+     - ``combiner_n32``, ``combiner_n128``
+     - ``c_group_cut_by_strobe``
+   * - core fault after ``FAULT_ENTER`` bad groups, recovery after
+       ``FAULT_EXIT`` good ones, and a bad run that is broken before it counts
+     - ``combiner_n32``, ``combiner_n128``
+     - ``c_fault_enter``, ``c_fault_exit``, ``c_fault_run_broken``
+   * - erasures from a faulted core
+     - ``combiner_n32``, ``combiner_n128``
+     - ``c_erased_word``
+   * - stopped clock of a disabled core
+     - ``combiner_n32``, ``combiner_n128``
+     - ``c_core_clock_stopped``
+
+Frame aligner
+^^^^^^^^^^^^^
+
+Framed random traffic goes through one aligner with alignment words below, at
+and above ``AW_TOL`` errors, corrupted lane markers and slips of a few
+symbols. Alternate runs restart through ``rst_n`` and through the core enable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Feature or case
+     - Test
+     - Cover points
+   * - hunt, check and lock, with a miss in check
+     - ``aligner_n32``, ``aligner_n128``
+     - ``c_lock``, ``c_check_miss``
+   * - a single miss in lock, and unlock after ``UNLOCK_CNT`` misses
+     - ``aligner_n32``, ``aligner_n128``
+     - ``c_lock_miss_tolerated``, ``c_unlock_on_misses``
+   * - lane marker with a wrong check, core ID after ``ID_PERSIST`` frames
+     - ``aligner_n32``, ``aligner_n128``
+     - ``c_bad_marker_in_lock``, ``c_core_id_accepted``
+   * - lock in 16QAM and in three-core frames
+     - ``aligner_n32``, ``aligner_n128``
+     - ``c_lock_qam``, ``c_lock_three_core``
+   * - modulation or core count change sends a locked lane to hunt
+     - top modulation-change case
+     - ``c_settings_change_in_lock``
+
+Deskew and lane reorder
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The deskew testbench runs named scenarios: zero skew, random skews within the
+limit in both modulations, one lane beyond the limit, a lane locking a frame
+late at the limit, a slip of the latest lane at the limit with rejoins at the
+old and at an earlier skew, swapped and duplicate IDs, all lanes lost,
+software requests, the latency-bound rule, three cores, gaps in the line and
+a reset in traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Feature or case
+     - Test
+     - Cover points
+   * - resynchronization behind a late lane within the limit
+     - ``deskew_n32``, ``deskew_n128``
+     - ``c_resync_late_lane``
+   * - latency-bound, lost-lanes and software resynchronization, and a
+       request that meets an automatic one
+     - ``deskew_n32``, ``deskew_n128``
+     - ``c_resync_lag``, ``c_resync_lost``, ``c_resync_request``,
+       ``c_resync_request_with_rule``
+   * - spread exactly at the skew limit, and a lane that slips there
+     - ``deskew_n32``, ``deskew_n128``
+     - ``c_skew_at_limit``, ``c_slip_at_skew_limit``
+   * - spread beyond the limit
+     - ``deskew_n32``, ``deskew_n128``
+     - ``c_skew_overflow``
+   * - swapped cores, duplicate ID alarm, substituted lane
+     - ``deskew_n32``, ``deskew_n128``
+     - ``c_lane_remapped``, ``c_id_alarm``, ``c_lane_substituted``
+
+Interleaver
+^^^^^^^^^^^
+
+The interleaver testbench rebuilds each frame's map from the per-tributary bit
+streams. It runs four cores, three cores, both mixed with gaps, and a reset in
+mid-frame followed by a frame tail that must be ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Feature or case
+     - Test
+     - Cover points
+   * - row map, three-core gearbox
+     - ``interleaver_n32``, ``interleaver_n128``
+     - ``c_three_core_write``
+   * - erasure and discontinuity marks on row writes
+     - ``interleaver_n32``, ``interleaver_n128``
+     - ``c_erased_write``, ``c_discontinuity_write``
+
+Decoder
+-------
+
+The decoder testbench fills braid blocks from the C model and compares every
+drained row and block flag with it. Its cases are these:
+
+- ``noiseless`` sends back-to-back blocks and expects no flag after the first;
+- ``errors`` steps the error rate from 0 to 2%, ``gaps`` adds random gaps
+  between writes, and ``nogate`` runs with ``GATE_EN`` clear;
+- ``marks`` adds erased writes, a discontinuity and reliable errors;
+- ``review`` replays the sequences of the design review (a late crossing
+  update, a row with three errors freed by single-error columns, four errors
+  in W1's row that bank 0 would complete through W0, and the diagonal tile);
+- ``stall`` sends stall patterns of three and four errors that cannot be
+  broken;
+- ``reset`` pulses ``rst_n`` in mid-block three times;
+- ``long`` runs long random blocks near the threshold.
+
+The smoke test feeds blocks from an independent C braid encoder. The engine
+tests take every syndrome of the reduced code, and random ones of the full
+code, through the decision table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Feature or case
+     - Test
+     - Cover points
+   * - decision table, reject of a two-error locator with odd parity or no
+       roots
+     - ``engine_n32``, ``engine_n128``, ``engine_bank_n32``,
+       ``engine_bank_n128``
+     - ``c_decision_reject``
+   * - reliability rule
+     - ``decoder_marks_n32``, ``decoder_long_n32``
+     - ``c_reliable_reject``
+   * - rule 1, stale drop by a touched entry, by the commit one slot earlier,
+       and across a shift
+     - ``decoder_errors_n32``, ``decoder_long_n32``, ``decoder_errors_n128``
+     - ``c_stale_drop_touched``, ``c_stale_drop_last_commit``,
+       ``c_stale_drop_across_shift``
+   * - rule 2, flip budget
+     - ``decoder_errors_n32``, ``decoder_long_n128``
+     - ``c_budget_drop``
+   * - rule 3, same-slot rule on the diagonal tile
+     - ``decoder_long_n32``, ``decoder_long_n128``
+     - ``c_same_slot_drop``
+   * - W0 flag after a bank 0 column-part flip
+     - ``decoder_review_n32``
+     - ``c_w0_flip_flag``
+   * - stall pattern retires nonzero and leaves flagged, schedule unchanged
+     - ``decoder_stall_n32``
+     - ``c_retire_nonzero``
+   * - erased and discontinuity-marked blocks are flagged
+     - ``decoder_marks_n32``
+     - ``c_erased_block_flag``, ``c_discontinuity_block``
+   * - bank gating, the bank clock gate and early end
+     - ``decoder_noiseless_n32``, ``decoder_errors_n32``
+     - ``c_bank_gated``, ``c_bank_clock_stopped``, ``c_early_end``
+   * - store invariant and no bit flipped twice (assertions)
+     - every decoder test
+     -
+
+Output and registers
+--------------------
+
+The output testbench drives drained blocks into the deframer and checks the
+port against a payload and FIFO reference. Its sequences are random
+backpressure, overflow with ``tready`` low, ``rst_n`` with ``tready`` low in
+mid-frame, ``rst_n`` with a full FIFO, ``presetn`` alone in mid-frame, a frame
+cut short by a frame start, blocks outside any frame, and both resets
+together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Feature or case
+     - Test
+     - Cover points
+   * - FIFO at 127 beats: a closing beat, or a frame's last beat written whole
+     - ``output_n32``, ``output_n128``
+     - ``c_fifo_close_at_one_free``, ``c_fifo_last_at_one_free``
+   * - beat dropped at 128, rest of the frame dropped
+     - ``output_n32``, ``output_n128``
+     - ``c_fifo_drop_when_full``, ``c_frame_rest_dropped``
+   * - ``rst_n`` closes an open frame, the offered beat is held
+     - ``output_n32``, ``output_n128``
+     - ``c_reset_closing_beat``, ``c_beat_held_in_datapath_reset``
+   * - beats discarded after ``presetn`` until a first beat
+     - ``output_n32``, ``output_n128``
+     - ``c_discard_after_interface_reset``
+   * - blocks outside any frame, a frame cut by a frame start
+     - ``output_n32``, ``output_n128``
+     - ``c_block_outside_frame``, ``c_frame_cut_by_start``
+
+The register testbench checks reset values, access types, byte strobes,
+unmapped addresses, the apply rules, interrupts, counters and ``presetn``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Feature or case
+     - Test
+     - Cover points
+   * - a second apply while one is pending, a shadow write in the load clock
+     - ``regs``
+     - ``c_apply_while_pending``, ``c_shadow_write_at_load``
+   * - write-one-to-clear against a new event, snapshot-and-clear against an
+       increment
+     - ``regs``
+     - ``c_irq_clear_with_event``, ``c_snapshot_clear_with_event``
+   * - unmapped access, partial byte strobes, ``CTRL.RESYNC``
+     - ``regs``
+     - ``c_unmapped_access``, ``c_partial_strobe_write``, ``c_resync_write``
+
+Top level
+---------
+
+Each top-level case is a file in ``dv/tests/cases`` that sets the channel, the
+configuration and the events. The testbench checks every beat against the
+model, the latency of every block against the 200-clock bound, and the
+counters at the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Feature or case
+     - Test
+     - Cover points
+   * - QPSK end to end, noiseless and noisy, both sizes
+     - ``top_qpsk_noiseless_n32``, ``top_qpsk_noisy_n32``,
+       ``top_qpsk_noiseless_n128``, ``top_qpsk_noisy_n128``
+     -
+   * - 16QAM end to end
+     - ``top_qam16_noisy_n32``
+     - ``c_qam_traffic``
+   * - backpressure, and an output overflow that truncates and drops frames
+     - ``top_qpsk_backpressure_n32``, ``top_qpsk_overflow_n32``
+     - ``c_truncated_beat``
+   * - each reset alone in mid-traffic, ``rst_n`` while ``tready`` is low, and
+       an APB access in the first clock after each reset
+     - ``top_qpsk_resets_n32``, ``top_qpsk_presetn_n32``,
+       ``top_qpsk_rst_tready_n32``
+     - ``c_datapath_reset_in_traffic``, ``c_interface_reset_in_traffic``,
+       ``c_apb_after_datapath_reset``, ``c_apb_after_interface_reset``
+   * - a core dies mid-frame
+     - ``top_qpsk_core_dies_n32``, ``top_qpsk_core_dies_n128``
+     - ``c_core_dies_mid_frame``, ``c_lock_lost_in_traffic``
+   * - cores swapped in the fan-out
+     - ``top_qpsk_swap_n32``, ``top_qpsk_three_core_n32``
+     - ``c_cores_swapped``
+   * - a lane that locks late at the skew limit, and the latency at maximum
+       skew
+     - ``top_qpsk_skew_limit_n32``, ``top_qam16_skew_limit_n32``,
+       ``top_qpsk_skew_limit_n128``
+     - the deskew cover points, bound in the top as well
+   * - skew at the limit while one core slips a frame
+     - ``top_qpsk_skew_slip_n32``
+     - ``c_slip_at_skew_limit`` (bound in the top as well)
+   * - stall pattern flows out flagged without a hang
+     - ``top_qpsk_stall_n32``
+     - ``c_flagged_beat``, ``c_retire_nonzero`` (bound in the top as well)
+   * - modulation change through the shadow registers under traffic
+     - ``top_qpsk_mode_change_n32``
+     - ``c_modulation_change_in_traffic``
+   * - three cores, both modulations
+     - ``top_qpsk_three_core_n32``, ``top_qam16_three_core_n32``
+     - ``c_three_core_traffic``
+   * - a core count change under traffic
+     - no case yet
+     - ``c_core_count_change_in_traffic``
+   * - activity counts at 1 dB above the threshold (target 3)
+     - ``top_qpsk_target3_n128``
+     -
+
+Results
+-------
+
+The figures below come from one complete run of the unit tests. The
+top-level tests had a known issue at that time and were not in it, and four
+unit tests did not build (``ram``, ``ram_macros``, ``window_n32`` and
+``window_n128``). The window memory is still reached through the decoder
+tests. The figures are after the exclusions. A later run with the reduced
+top-level tests hit the reset, truncation and flag cover points of the top,
+but did not finish in time for this note.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - File under ``rtl/``
+     - Line points hit
+     - Branch points hit
+   * - ``common/cfec_clock_gate.sv``
+     - 1 of 1 (100%)
+     - 2 of 2 (100%)
+   * - ``common/cfec_ram_1p.sv``
+     - 1 of 1 (100%)
+     - 4 of 4 (100%)
+   * - ``common/cfec_ram_1r1w.sv``
+     - 1 of 1 (100%)
+     - 5 of 6 (83%)
+   * - ``control/cfec_regs.sv``
+     - 28 of 28 (100%)
+     - 35 of 35 (100%)
+   * - ``control/cfec_regs_counter.sv``
+     - 6 of 7 (86%)
+     - 6 of 7 (86%)
+   * - ``decoder/cfec_bdd_engine.sv``
+     - 15 of 15 (100%)
+     - 37 of 37 (100%)
+   * - ``decoder/cfec_commit_arbiter.sv``
+     - 57 of 57 (100%)
+     - 61 of 61 (100%)
+   * - ``decoder/cfec_engine_bank.sv``
+     - 20 of 20 (100%)
+     - 27 of 27 (100%)
+   * - ``decoder/cfec_sched.sv``
+     - 11 of 11 (100%)
+     - 29 of 29 (100%)
+   * - ``decoder/cfec_synd_store.sv``
+     - 33 of 33 (100%)
+     - 30 of 30 (100%)
+   * - ``decoder/cfec_window.sv``
+     - 24 of 24 (100%)
+     - 46 of 46 (100%)
+   * - ``decoder/cfec_window_slot.sv``
+     - 25 of 25 (100%)
+     - 14 of 14 (100%)
+   * - ``decoder/cfec_window_xbar.sv``
+     - 12 of 12 (100%)
+     - 14 of 14 (100%)
+   * - ``front/cfec_aligner.sv``
+     - 50 of 50 (100%)
+     - 74 of 74 (100%)
+   * - ``front/cfec_combiner.sv``
+     - 25 of 25 (100%)
+     - 17 of 17 (100%)
+   * - ``front/cfec_deskew.sv``
+     - 6 of 6 (100%)
+     - 14 of 14 (100%)
+   * - ``front/cfec_deskew_lane.sv``
+     - 8 of 8 (100%)
+     - 16 of 17 (94%)
+   * - ``front/cfec_deskew_read.sv``
+     - 43 of 45 (96%)
+     - 104 of 106 (98%)
+   * - ``front/cfec_deskew_remap.sv``
+     - 7 of 7 (100%)
+     - 6 of 6 (100%)
+   * - ``front/cfec_interleaver.sv``
+     - 8 of 8 (100%)
+     - 31 of 31 (100%)
+   * - ``front/cfec_tracker.sv``
+     - 49 of 49 (100%)
+     - 74 of 74 (100%)
+   * - ``output/cfec_deframer.sv``
+     - 31 of 31 (100%)
+     - 55 of 55 (100%)
+   * - ``output/cfec_output_stage.sv``
+     - 13 of 13 (100%)
+     - 35 of 35 (100%)
+   * - Total
+     - 474 of 477 (99%)
+     - 736 of 741 (99%)
+
+The points still missed are these:
+
+- the read-during-write arm of ``cfec_ram_1r1w`` (``ram`` test);
+- counter saturation in ``cfec_regs_counter``, because ``regs`` forces the
+  count to exactly the largest value and never past it;
+- age saturation in ``cfec_deskew_lane``, a ``READ_MARGIN`` of zero and a lane
+  one frame ahead of the read side in ``cfec_deskew_read``.
+
+Of the 73 cover points, 57 were hit. These were not:
+
+- ``c_settings_change_in_lock``, which needs a modulation change while the
+  aligner is locked;
+- ``c_resync_request_with_rule``, which needs ``CTRL.RESYNC`` in the frame in
+  which an automatic rule also fires;
+- ``c_fifo_last_at_one_free``, which needs the last beat of a frame to arrive
+  with 127 beats in the FIFO;
+- the cover points of ``cfec_cover_top`` that only the newer top-level cases
+  reach (core death, swap, three cores, 16QAM and the mode change), whose run
+  was not finished, and ``c_core_count_change_in_traffic``, for which no case
+  exists.
+
+In that run no test simulated ``cfec_proof_top``, the harness of the proof
+build, so the script reported it as not run. The ``proof_n8`` test has since
+been added to the list.
