@@ -6,7 +6,8 @@ requirements and the plan in hand. They worked concrete cases through it and
 reported faults they could show. A second reading of the plan added the cases
 from R10 on. Each row gives the failing case, its severity, the fix in the
 plan or the specification, and the test or run that covers it. The last column
-says whether that test has been run on the design and what it gave.
+gives the result of the latest run of ``make lint elab test`` on the design,
+and of ``make formal``, ``make sweep`` and ``make synth`` where named.
 
 .. list-table::
    :header-rows: 1
@@ -26,9 +27,8 @@ says whether that test has been run on the design and what it gave.
      - Eight stores. The retiring store stays out of the rotation for one
        interval, is checked at slot 10 and cleared, then becomes the column
        accumulator.
-     - decoder testbench, noiseless back-to-back blocks with no flags; store
-       invariant assertion across shifts
-     - not run yet
+     - ``decoder_noiseless_n32`` and ``decoder_noiseless_n128`` compare every drained row with the C model and require no flag after the start; the decoder checker recomputes every store entry (every clock at N = 32); the store invariant is proved at 8 by 8 (``make formal``)
+     - passes
    * - R2
      - Stale decodes flip one bit twice. A late crossing update lets a
        neighbour bank correct the same single error again, and a row with
@@ -37,9 +37,8 @@ says whether that test has been run on the design and what it gave.
      - A decode is dropped when its entry is updated between its read and its
        commit, and the same-slot rule drops the newer bank's decode where two
        banks meet.
-     - decoder testbench, late crossing update and three-error row cases;
-       assertion that no position is flipped twice by overlapping decodes
-     - not run yet
+     - ``decoder_review_n32`` and ``decoder_review_n128`` (late crossing update, three-error row); the decoder checker asserts that no position is flipped twice by decodes whose read-to-commit windows overlap
+     - passes
    * - R3
      - Flips into W0 in its last interval go unchecked. A pair-0 decode
        completes four errors of W1's row by flipping two bits of W0, whose
@@ -47,9 +46,8 @@ says whether that test has been run on the design and what it gave.
      - serious
      - The crossing update of a bank 0 column-part flip is discarded and the
        flip flags W0.
-     - decoder testbench, four errors in W1's row; every unflagged block equals
-       the payload in long noisy runs
-     - not run yet
+     - ``decoder_review_n32`` and ``decoder_review_n128`` (four errors completed through W0 must leave flagged by the W0 rule); ``decoder_long_n32`` and ``decoder_long_n128`` check every unflagged block against the payload
+     - passes
    * - R4
      - A lane that locks late within the skew limit is excluded for good,
        because the read side was timed to the other lanes.
@@ -57,8 +55,8 @@ says whether that test has been run on the design and what it gave.
      - A locked lane that cannot be served while the spread is within the
        limit makes the deskew resynchronize behind it. Only a spread beyond
        the limit is an overflow.
-     - deskew unit test, late lane at maximum skew in both modulations
-     - not run yet
+     - ``deskew_n32`` and ``deskew_n128`` (late lane at the limit in QPSK and 16QAM); ``top_qpsk_skew_limit_n128`` and ``top_qam16_skew_limit_n32`` at the top
+     - passes
    * - R5
      - Datapath reset cuts an output frame, and the sink appends the next frame
        to the open one.
@@ -66,39 +64,38 @@ says whether that test has been run on the design and what it gave.
      - The output stage belongs to presetn. An offered beat is held until
        accepted, and a frame left open is closed with a tlast beat carrying the
        truncation flag.
-     - output unit test, rst_n with tready low mid-frame and an access in the
-       first clock after each reset
-     - not run yet
+     - ``output_n32`` and ``output_n128``; ``top_qpsk_rst_tready_n32`` and ``top_qpsk_resets_n32`` at the top
+     - passes
    * - R6
      - The reduced build's window alone is about 80,000 cells, past the point
        where layout must be split.
      - serious
      - The window is one module per slot plus a rotation crossbar, and the
        layout takes the reduced build module by module where needed.
-     - make synth on the reduced build, cells per module
-     - not run yet
+     - ``make synth SYN_BUILD=reduced SYN_TOP=cfec_window``: 169,634 cells, 8 slots of 12,251 cells
+     - run, window above the estimate (known issue)
    * - R7
      - The proof build does not elaborate at N = 8, because a row needs 9
        parity bits in 8 columns.
      - minor
      - The proof build is the window memory and syndrome store alone, fed one
        whole row per write, and proves the store invariant only.
-     - make formal at 8 by 8
-     - not run yet
+     - ``make formal`` (k-induction, one task per store) and ``proof_n8`` in simulation
+     - passes
    * - R8
      - With three cores a block is 21.33 clocks, so blocks cannot all start on
        data clocks.
      - minor
      - Blocks start on row-write boundaries after the gearbox.
-     - interleaver unit test, three-core map
-     - not run yet
+     - ``interleaver_n32`` and ``interleaver_n128``; ``top_qpsk_three_core_n32`` and ``top_qam16_three_core_n32``
+     - passes
    * - R9
      - With a budget of one flip per half, a decode needing two flips in one
        half never commits.
      - minor
-     - COMMIT_BUDGET is at least 2. The RTL uses 4, pending the sweep.
-     - make sweep, budgets 2, 4 and unlimited
-     - not run yet
+     - COMMIT_BUDGET is at least 2, chosen by the sweep.
+     - ``make sweep``: P = 2, 4 and 8 are 0.249, 0.104 and 0.014 dB above an unlimited budget, so the RTL uses 8
+     - run
    * - R10
      - The next read of an entry clears a touched flag before a stale decode
        of that entry commits, when the read-to-commit depth (10 slots) exceeds
@@ -107,8 +104,8 @@ says whether that test has been run on the design and what it gave.
      - serious
      - No touched flag. Each decode in flight is stale once any update of its
        entry lands between its read and its commit, and nothing clears that.
-     - decoder testbench, one error read twice 8 slots apart
-     - not run yet
+     - ``decoder_review_n32`` and ``decoder_review_n128`` (an entry read again before its first decode commits)
+     - passes
    * - R11
      - An apply or a resynchronization in mid-frame leaves frames of five or
        four and a half blocks, and the output frames stay offset from the line
@@ -117,25 +114,24 @@ says whether that test has been run on the design and what it gave.
      - Apply and resynchronization take effect only at read-side frame
        boundaries, the read side never stops inside a frame, and the
        frame-start mark is carried through the window to the deframer.
-     - top-level test, modulation change through the shadow registers under
-       traffic
-     - not built yet
+     - ``top_qpsk_mode_change_n32``
+     - fails on frame 14, known issue
    * - R12
      - The three-core map with the row counted within the block asks 1,032
        segments of one tributary per frame and 1,020 of another.
      - serious
      - The row r' counts through the frame, 0 to 6N-1, so every tributary
        gives exactly 1,024 segments per frame and every three writes balance.
-     - interleaver unit test, three-core map at both sizes
-     - not run yet
+     - ``interleaver_n32`` and ``interleaver_n128``; ``top_qpsk_three_core_n32``
+     - passes
    * - R13
      - After presetn alone, the stream restarts in the middle of a frame and
        the freshly reset sink takes it as a whole frame.
      - serious
      - After presetn the output stage discards beats until the first beat of a
        frame, and counts them.
-     - output unit test, presetn alone mid-frame
-     - not run yet
+     - ``output_n32`` and ``output_n128``; ``top_qpsk_presetn_n32``
+     - passes
    * - R14
      - A lane that was latest relocks at a smaller skew, the read side still
        trails it by the old skew, and latency stays about 34 clocks above the
@@ -143,5 +139,5 @@ says whether that test has been run on the design and what it gave.
      - serious
      - The read side also resynchronizes at a frame boundary when every usable
        lane is more than READ_MARGIN + 8 clocks ahead of it.
-     - deskew unit test, latest lane relocks earlier
-     - not run yet
+     - ``deskew_n32`` and ``deskew_n128`` (slip and rejoin at an earlier skew triggers the lag resynchronization)
+     - passes
