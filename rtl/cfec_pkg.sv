@@ -101,8 +101,8 @@ package cfec_pkg;
 
   function automatic gf_t gf_mul_alpha(input gf_t value);
     logic carry;
-    gf_t shifted;
-    carry = value[M-1];
+    gf_t  shifted;
+    carry   = value[M-1];
     shifted = gf_t'(value << 1);
     return carry ? (shifted ^ gf_t'(FIELD_POLY)) : shifted;
   endfunction

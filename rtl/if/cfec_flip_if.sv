@@ -6,10 +6,10 @@ interface cfec_flip_if;
   // flips of one clock come from decodes read in one slot, so they share a tile.
   localparam int PORTS = BANKS * 2 * COMMIT_BUDGET;
 
-  logic [PORTS-1:0] valid;
+  logic  [PORTS-1:0] valid;
   slot_t [PORTS-1:0] slot;
-  row_t [PORTS-1:0] row;
-  row_t [PORTS-1:0] column;
+  row_t  [PORTS-1:0] row;
+  row_t  [PORTS-1:0] column;
 
   modport arbiter(output valid, slot, row, column);
   modport window(input valid, slot, row, column);

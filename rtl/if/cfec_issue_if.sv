@@ -13,7 +13,5 @@ interface cfec_issue_if;
   modport scheduler(
       output advance, slot_index, tile, bank_read, bank_store, bank_newer, bank_older
   );
-  modport follower(
-      input advance, slot_index, tile, bank_read, bank_store, bank_newer, bank_older
-  );
+  modport follower(input advance, slot_index, tile, bank_read, bank_store, bank_newer, bank_older);
 endinterface
