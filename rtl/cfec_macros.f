@@ -1,3 +1,5 @@
+rtl/common/sim/fakeram7_model.v
+rtl/common/sim/fakeregfile_model.v
 rtl/common/sim/fakeram7_128x64.v
 rtl/common/sim/fakeram7_2048x39.v
 rtl/common/sim/fakeram7_256x256.v

@@ -3,30 +3,22 @@ module fakeram7_64x256 (
     input              clk,
     input              ce_in,
     input              we_in,
-    input      [  5:0] addr_in,
-    input      [255:0] wd_in,
-    output reg [255:0] rd_out
+    input  [  5:0] addr_in,
+    input  [255:0] wd_in,
+    output [255:0] rd_out
 );
 
-  reg [255:0] memory[0:63];
-  integer word;
-
-  // Read data holds while ce_in is low and is unknown after a write. Unknown
-  // controls spoil the read data, and the whole array when a write may happen.
-  always @(posedge clk) begin
-    if (ce_in === 1'b1 && we_in === 1'b0) begin
-      rd_out <= memory[addr_in];
-    end else if (ce_in === 1'b1 && we_in === 1'b1 && ^addr_in !== 1'bx) begin
-      memory[addr_in] <= wd_in;
-      rd_out <= {256{1'bx}};
-    end else if (ce_in !== 1'b0) begin
-      rd_out <= {256{1'bx}};
-      if (we_in !== 1'b0) begin
-        for (word = 0; word < 64; word = word + 1) begin
-          memory[word] <= {256{1'bx}};
-        end
-      end
-    end
-  end
+  fakeram7_model #(
+      .DEPTH    (64),
+      .WIDTH    (256),
+      .ADDRESS_W(6)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
 
 endmodule
