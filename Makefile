@@ -22,7 +22,8 @@ MACRO_LIBS := $(wildcard $(PLATFORM_LIBS)/fakeram7_*.lib $(PLATFORM_LIBS)/fakere
 # default limit of read_slang (4,000 steps). Synthesis needs the same limit.
 SLANG_UNROLL_LIMIT := 1000000
 
-TEST_JOBS ?= 2
+# Zero runs one test or build per core
+TEST_JOBS ?= 0
 TEST_TIMEOUT ?= 900
 TESTS ?=
 
@@ -34,11 +35,11 @@ require = @command -v $(1) >/dev/null || { echo "error: $(1) not found on PATH" 
 help:
 	@echo "make lint       Verilator -Wall and slang on the full, reduced and proof builds"
 	@echo "make elab       Yosys elaboration of the reduced and proof builds (elab-full by hand), failing on latches, loops and bad drivers"
-	@echo "make test       every test in dv/tests.list (TESTS=\"names\" runs a subset)"
+	@echo "make test       every test in dv/tests.list with coverage (TESTS=\"names\" runs a subset)"
 	@echo "make synth      synthesis and timing of SYN_TOP in SYN_BUILD (default full cfec_top)"
 	@echo "make pnr        place and route in the OpenROAD flow"
 	@echo "make formal     SymbiYosys proofs"
-	@echo "make coverage   line, branch and cover-point coverage"
+	@echo "make coverage   line, branch and cover-point coverage of the last make test"
 	@echo "make mutants    mutant runs against their tests"
 	@echo "make sweep      decoder threshold sweep of the C model, report in build/sweep"
 	@echo "make clean      remove build/"
@@ -62,7 +63,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 # ELABORATION
 # The reduced build holds every unit of the full one with N = 32. Flattening
 # the full build needs more memory and time than CI has, so elab-full runs
-# outside CI.
+# outside CI until the full build is split finer.
 ELAB_BUILDS := reduced proof
 elab: $(addprefix elab-,$(ELAB_BUILDS))
 

@@ -3,35 +3,53 @@ TEST_MAKEFILE := $(abspath $(firstword $(MAKEFILE_LIST)))
 
 # SETTINGS
 # The including makefile sets TEST_NAME, TEST_TOP and TEST_SV (files and -f
-# lists) and may set TEST_C, TEST_DEFINES, TEST_CFLAGS, TEST_FLAGS and
-# TEST_PLUSARGS. SEED comes from the command line.
+# lists) and may set TEST_C, TEST_DEFINES, TEST_CFLAGS, TEST_FLAGS, TEST_OPT,
+# TEST_COVERS and TEST_PLUSARGS. SEED comes from the command line.
 SEED ?= 1
-BUILD_DIR := $(REPO_ROOT)/build/$(TEST_NAME)
-TEST_BINARY := $(BUILD_DIR)/V$(TEST_TOP)
+VERILATOR_JOBS ?= 2
+TEST_OPT ?= -O2
 
 # COVERAGE
-# COVERAGE=1 builds in its own folder with line and cover-point coverage and
-# the bound cover modules, and the run writes its database to COVERAGE_FILE.
+# Every build carries line and cover-point coverage and the bound cover
+# modules, so make test writes the databases that make coverage merges. Each
+# run writes its database to COVERAGE_FILE. COVERAGE=0 builds without them in
+# a folder of its own.
+COVERAGE ?= 1
+TEST_COVERS ?= rtl/cfec_covers.f
 ifeq ($(COVERAGE),1)
-BUILD_DIR := $(REPO_ROOT)/build/coverage/$(TEST_NAME)
-TEST_BINARY := $(BUILD_DIR)/V$(TEST_TOP)
+BUILD_DIR := $(REPO_ROOT)/build/$(TEST_NAME)
 COVERAGE_FILE ?= $(BUILD_DIR)/coverage.dat
 TEST_FLAGS += --coverage-line --coverage-user dv/coverage.vlt
-TEST_SV += -f rtl/cfec_covers.f
+TEST_SV += $(addprefix -f ,$(TEST_COVERS))
 TEST_PLUSARGS += +verilator+coverage+file+$(abspath $(COVERAGE_FILE))
+else
+BUILD_DIR := $(REPO_ROOT)/build/plain/$(TEST_NAME)
 endif
+TEST_BINARY := $(BUILD_DIR)/V$(TEST_TOP)
 
-VERILATOR_FLAGS := --binary --timing --assert -Wall -j 2 --quiet-stats \
+VERILATOR_FLAGS := --cc --exe --main --timing --assert -Wall -j 2 \
 	--x-assign unique --x-initial unique --timescale 1ns/1ps \
-	--top-module $(TEST_TOP) --Mdir $(BUILD_DIR) -CFLAGS -O2 \
+	--top-module $(TEST_TOP) --Mdir $(BUILD_DIR) -CFLAGS $(TEST_OPT) \
 	$(addprefix +define+,$(TEST_DEFINES)) $(TEST_FLAGS) \
 	rtl/lint/cfec.vlt
+
+# ccache keeps the Verilator runtime and the model files that a change leaves
+# alone, which every other build and every mutant copy can reuse. The base
+# folder makes paths inside a mutant copy hit the same entries.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(REPO_ROOT)/build/ccache
+export CCACHE_BASEDIR ?= $(REPO_ROOT)
+endif
 
 # C sources are compiled as C and linked into the simulator
 C_OBJECTS := $(patsubst %.c,$(BUILD_DIR)/c/%.o,$(TEST_C))
 SVDPI_INCLUDE = $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 
-.PHONY: build locked-build run
+.PHONY: build locked-build run build-dir
+
+build-dir:
+	@echo $(BUILD_DIR)
 
 # Parallel runs of one build wait for each other on the lock
 build:
@@ -40,15 +58,17 @@ build:
 	flock $(BUILD_DIR).lock $(MAKE) --no-print-directory -f $(TEST_MAKEFILE) locked-build
 
 # The simulator's own makefile does not track the C objects, so a newer object
-# removes the binary to force a link
+# removes the binary to force a link. Its C++ compile runs apart from
+# Verilator, so VERILATOR_JOBS can change without a new build.
 locked-build: $(C_OBJECTS)
 	@for object in $(C_OBJECTS); do \
 		if [ $$object -nt $(TEST_BINARY) ]; then rm -f $(TEST_BINARY); fi; done
 	cd $(REPO_ROOT) && verilator $(VERILATOR_FLAGS) $(TEST_SV) $(C_OBJECTS)
+	$(MAKE) --no-print-directory -C $(BUILD_DIR) -f V$(TEST_TOP).mk -j $(VERILATOR_JOBS)
 
 $(BUILD_DIR)/c/%.o: $(REPO_ROOT)/%.c
 	@mkdir -p $(@D)
-	$(CC) -O2 -MMD -MP -I$(SVDPI_INCLUDE) $(TEST_CFLAGS) -c $< -o $@
+	$(OBJCACHE) $(CC) -O2 -MMD -MP -I$(SVDPI_INCLUDE) $(TEST_CFLAGS) -c $< -o $@
 
 -include $(C_OBJECTS:.o=.d)
 

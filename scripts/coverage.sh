@@ -2,30 +2,25 @@
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
-JOBS=${TEST_JOBS:-2}
-TIMEOUT=${COVERAGE_TIMEOUT:-1800}
 OUT=build/coverage
 DATA=$OUT/data
-LOGS=$OUT/logs
+RESULTS=build/tests/results.tsv
 
-for tool in verilator verilator_coverage python3 timeout flock; do
+for tool in verilator_coverage python3; do
   command -v "$tool" >/dev/null || { echo "error: $tool not found on PATH" >&2; exit 1; }
 done
 
-rm -rf "$DATA" "$LOGS" "$OUT/annotated"
-mkdir -p "$DATA" "$LOGS"
+mkdir -p "$OUT"
 
 # RTL TESTS
-# Tests with a known issue are left out, and so are the model and Python
-# checks, which run no RTL. The full-size top-level tests are left out too,
-# because their coverage build takes well over an hour. The same source lines
-# run in the reduced top and in the full-size unit tests.
+# make test runs every build with coverage and leaves one database per test in
+# build/coverage/data. Tests with a known issue are left out, and so are the
+# model and Python checks, which run no RTL.
 awk -F'|' '
   /^[[:space:]]*(#|$)/ { next }
   {
     for (field = 1; field <= 3; field++) gsub(/^[[:space:]]+|[[:space:]]+$/, "", $field)
-    if ($2 ~ /dv\/tb\/top\.mk/ && $2 ~ /N=128/) next
-    if ($3 == "" && $2 ~ /dv\/(unit|tb)\//) print $1 "\t" $2
+    if ($3 == "" && $2 ~ /dv\/(unit|tb)\//) print $1
   }' dv/tests.list > "$OUT/tests.txt"
 
 if [ ! -s "$OUT/tests.txt" ]; then
@@ -33,34 +28,36 @@ if [ ! -s "$OUT/tests.txt" ]; then
   exit 1
 fi
 
-run_one() {
-  local name=$1 command=$2
-  if timeout "$TIMEOUT" bash -c "$command COVERAGE=1 COVERAGE_FILE=$DATA/$name.dat" \
-      >"$LOGS/$name.log" 2>&1 < /dev/null; then
-    echo "PASS $name"
-  else
-    echo "FAIL $name, log $LOGS/$name.log"
-    touch "$LOGS/$name.failed"
-  fi
-}
-while IFS=$'\t' read -r name command; do
-  while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do wait -n || true; done
-  run_one "$name" "$command" &
-done < "$OUT/tests.txt"
-wait
-
+# A database counts only if its test passed in the last make test and no RTL
+# file changed after it was written
 status=0
-while IFS=$'\t' read -r name _; do
-  if [ -e "$LOGS/$name.failed" ]; then
+databases=()
+newest_rtl=$(find rtl -name '*.sv' -printf '%T@ %p\n' | sort -n | tail -n 1 | cut -d' ' -f2)
+while read -r name; do
+  database=$DATA/$name.dat
+  result=$(awk -F'\t' -v name="$name" '$1 == name { print $2 }' "$RESULTS" 2>/dev/null || true)
+  if [ ! -s "$database" ]; then
+    echo "FAIL $name has no coverage database, run make test first"
     status=1
-  elif [ ! -s "$DATA/$name.dat" ]; then
-    echo "FAIL $name wrote no coverage database"
+  elif [ "$result" != PASS ]; then
+    echo "FAIL $name did not pass in the last make test (${result:-no result})"
     status=1
+  elif [ "$newest_rtl" -nt "$database" ]; then
+    echo "FAIL $name wrote its database before $newest_rtl changed, run make test again"
+    status=1
+  else
+    databases+=("$database")
   fi
 done < "$OUT/tests.txt"
+
+if ((${#databases[@]} == 0)); then
+  echo "error: no coverage database to merge" >&2
+  exit 1
+fi
 
 # MERGE AND REPORT
-verilator_coverage --write "$OUT/merged.dat" "$DATA"/*.dat
+rm -rf "$OUT/annotated"
+verilator_coverage --write "$OUT/merged.dat" "${databases[@]}"
 verilator_coverage --annotate "$OUT/annotated" --annotate-min 1 "$OUT/merged.dat" > /dev/null
 
 python3 scripts/coverage_report.py "$OUT/merged.dat" \

@@ -10,11 +10,11 @@ for tool in sby yosys bitwuzla; do
 done
 
 # STORE INVARIANT
-# One task per store, two at a time. A task that fails, errors or runs out of
+# One task per store, one per core. A task that fails, errors or runs out of
 # time leaves a status other than PASS.
 tasks=(store0 store1 store2 store3 store4 store5 store6 store7)
 mkdir -p build/formal
-sby -f -j 2 --prefix build/formal/store_invariant formal/store_invariant.sby "${tasks[@]}" \
+sby -f -j "${FORMAL_JOBS:-$(nproc)}" --prefix build/formal/store_invariant formal/store_invariant.sby "${tasks[@]}" \
   > build/formal/store_invariant.log 2>&1
 sby_status=$?
 

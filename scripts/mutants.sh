@@ -5,11 +5,17 @@ cd "$(dirname "$0")/.."
 TABLE=mutants/table.tsv
 CI_LIST=mutants/ci.list
 WORK=build/mutants
-JOBS=${MUTANT_JOBS:-3}
+JOBS=${MUTANT_JOBS:-$(nproc)}
 BUILD_TIMEOUT=${MUTANT_BUILD_TIMEOUT:-2400}
 TIMEOUT=${MUTANT_TIMEOUT:-900}
 
-for tool in git tar timeout make verilator; do
+# Mutants run side by side, so each build compiles on one core. Every copy
+# shares the compiler cache of the working tree, where make test has left
+# almost every object that a one-line change does not touch.
+export VERILATOR_JOBS=${VERILATOR_JOBS:-1}
+export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+
+for tool in git tar timeout make verilator nproc; do
   command -v "$tool" >/dev/null || { echo "error: $tool not found on PATH" >&2; exit 1; }
 done
 
@@ -25,10 +31,12 @@ test_command() {
     $1 == name { gsub(/^ +| +$/, "", $2); print $2 }' "$1/dv/tests.list"
 }
 
+# A copy holds the files of the working tree, so it matches the baseline run
 copy_tree() {
   rm -rf "$1"
   mkdir -p "$1"
-  git archive HEAD | tar -x -C "$1"
+  git ls-files -z --cached --others --exclude-standard |
+    tar -c --null --no-recursion -T - -f - | tar -x -C "$1"
 }
 
 # Build and run are split so that a fault which stops the build is never
@@ -106,16 +114,15 @@ run_one() {
   echo "$id $name: $outcome" >&2
 }
 
+# The baseline runs in the working tree and reuses the build of make test
 baseline_one() {
-  local name=$1 tree=$WORK/baseline_$1 outcome
-  copy_tree "$tree"
-  run_test "$tree" "$name" "$WORK/baseline_$name.log"
+  local name=$1 outcome
+  run_test . "$name" "$WORK/baseline_$name.log"
   case $? in
     0) outcome="passes" ;;
     4 | 5) outcome="times out" ;;
     *) outcome="fails" ;;
   esac
-  rm -rf "$tree"
   echo "$outcome" >"$WORK/baseline_$name.result"
 }
 

@@ -1,4 +1,6 @@
 TEST_TOP := cfec_ram_tb
+# No unit with bound covers is part of this testbench
+TEST_COVERS :=
 TEST_SV := rtl/checkers/cfec_ram_1p_checker.sv \
 	rtl/checkers/cfec_ram_1r1w_checker.sv \
 	rtl/checkers/cfec_clock_gate_checker.sv \
