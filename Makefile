@@ -23,6 +23,7 @@ MACRO_LIBS := $(wildcard $(PLATFORM_LIBS)/fakeram7_*.lib $(PLATFORM_LIBS)/fakere
 SLANG_UNROLL_LIMIT := 1000000
 
 # Zero runs one test or build per core
+CORES := $(shell nproc)
 TEST_JOBS ?= 0
 TEST_TIMEOUT ?= 900
 TESTS ?=
@@ -50,7 +51,8 @@ CHECKERS_full := rtl/cfec_checkers.f
 CHECKERS_reduced := rtl/cfec_checkers.f
 CHECKERS_proof := rtl/cfec_checkers_proof.f
 
-lint: $(addprefix lint-,$(BUILDS))
+lint:
+	@$(MAKE) --no-print-directory -j $(CORES) --output-sync=target $(addprefix lint-,$(BUILDS))
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	$(call require,verilator)
@@ -65,7 +67,8 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 # the full build needs more memory and time than CI has, so elab-full runs
 # outside CI until the full build is split finer.
 ELAB_BUILDS := reduced proof
-elab: $(addprefix elab-,$(ELAB_BUILDS))
+elab:
+	@$(MAKE) --no-print-directory -j $(CORES) --output-sync=target $(addprefix elab-,$(ELAB_BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	$(call require,yosys)

@@ -42,12 +42,15 @@ and the proof in `doc/formal.rst`. Software uses `sw/cfec_regs.h`.
 ## Test command
 
 ```
-make lint elab test
+make lint elab test coverage formal mutants
 ```
 
-`.ci/run` installs what the tests use (Python packages into `build/venv`) and
-runs exactly this command. `make help` lists the other targets: `formal`,
-`coverage`, `mutants`, `sweep`, `synth` and `pnr`.
+`.ci/run` installs what the tests use (missing system packages such as ccache,
+and Python packages into `build/venv`), sets an empty home folder under
+`build/` and runs exactly this command. Every test build carries coverage, so
+`make coverage` only merges the databases that `make test` wrote and fails if
+one is missing or stale. Tests, builds, proofs and mutants run one per core
+(`nproc`). `make help` lists the other targets: `sweep`, `synth` and `pnr`.
 
 ## Features
 
