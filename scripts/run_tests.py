@@ -102,33 +102,49 @@ def execute(command, log_path, timeout, environment, mode="w"):
 # Workers take the longest known job first. Builds go ahead of runs of equal
 # weight, and a build releases the runs that use it when it ends.
 class Scheduler:
-    def __init__(self, jobs):
+    def __init__(self, jobs, build_limit):
         self.jobs = jobs
+        self.build_limit = build_limit
+        self.building = 0
         self.queue = []
         self.pending = 0
         self.order = 0
         self.condition = threading.Condition()
 
-    def submit(self, weight, job):
+    def submit(self, weight, job, is_build=False):
         with self.condition:
-            heapq.heappush(self.queue, (-weight, self.order, job))
+            heapq.heappush(self.queue, (-weight, self.order, is_build, job))
             self.order += 1
             self.pending += 1
             self.condition.notify()
 
+    # The first job in order that fits, where a build fits only below the limit
+    def take(self):
+        for index, (_, _, is_build, job) in enumerate(sorted(self.queue)):
+            if not is_build or self.building < self.build_limit:
+                entry = sorted(self.queue)[index]
+                self.queue.remove(entry)
+                heapq.heapify(self.queue)
+                self.building += is_build
+                return is_build, job
+        return None
+
     def worker(self):
         while True:
             with self.condition:
-                while not self.queue and self.pending:
+                taken = self.take()
+                while taken is None and self.pending:
                     self.condition.wait()
-                if not self.queue:
+                    taken = self.take()
+                if taken is None:
                     return
-                _, _, job = heapq.heappop(self.queue)
+                is_build, job = taken
             try:
                 job()
             finally:
                 with self.condition:
                     self.pending -= 1
+                    self.building -= is_build
                     self.condition.notify_all()
 
     def run(self):
@@ -151,10 +167,10 @@ def main():
     arguments = parser.parse_args()
     jobs = arguments.jobs or cores
 
-    # Each build compiles with half the cores, which fills the machine once
-    # only the large builds are left without running out of memory early on.
-    # Runs see the same setting, or their build step would build again.
-    os.environ.setdefault("VERILATOR_JOBS", str(max(2, cores // 2)))
+    # A large model takes up to 1 GB per compile job, so builds run at most
+    # half the cores at a time with two compile jobs each
+    os.environ.setdefault("VERILATOR_JOBS", "2")
+    build_limit = max(1, cores // 2)
 
     tests = read_list(arguments.test_list)
     if arguments.only:
@@ -180,20 +196,21 @@ def main():
             folder, command = test["build"]
             builds.setdefault(folder, {"command": command, "tests": []})["tests"].append(test)
 
-    # Without earlier times the full-size builds go first, and the top level
-    # leads them because its build is the longest
+    # Without earlier times the full-size builds go first, led by the top level
+    # and the decoder, which hold the whole window and all engines
     def build_weight(folder, command):
         key = "build " + pathlib.Path(folder).name
         if key in times:
             return times[key]
-        return 1000.0 * ("N=128" in command) + 500.0 * ("dv/tb/" in command)
+        whole = "dv/tb/" in command or "dv/unit/decoder" in command
+        return 1000.0 * ("N=128" in command) + 500.0 * whole + 100.0 * ("dv/tb/" in command)
 
     def run_weight(test):
         return times.get("run " + test["name"], 0.0)
 
     results = []
     results_lock = threading.Lock()
-    scheduler = Scheduler(jobs)
+    scheduler = Scheduler(jobs, build_limit)
 
     def finish(test, reason, seconds, build_seconds=None):
         with results_lock:
@@ -242,7 +259,7 @@ def main():
         return job
 
     for folder, build in builds.items():
-        scheduler.submit(build_weight(folder, build["command"]), build_job(folder, build))
+        scheduler.submit(build_weight(folder, build["command"]), build_job(folder, build), True)
     for test in tests:
         if not test["build"]:
             scheduler.submit(run_weight(test), run_job(test))
