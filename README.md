@@ -132,7 +132,7 @@ size have not been synthesized yet.
 | Reduced window is 170,000 cells | about twice the plan's estimate, with 53,000 cells of hard-decision RAM built as flops because each is under 4,096 bits. Layout of the reduced build must split the window further than one module per slot. `make pnr` is not set up yet. |
 | Coverage, formal and mutants are not part of the CI command | `make coverage` reruns the tests with instrumentation (50 to 60 minutes), `make mutants` rebuilds a test per mutant (about 45 minutes) and `make formal` takes 4 to 7 minutes. With `make test` they do not fit the CI time on this machine, so they were run by hand. |
 | `make coverage` fails | 16 of the 73 cover points are not hit, among them the modulation and core-count changes under traffic, a resync request in the frame of an automatic one, a frame's last beat with one FIFO entry free, and counter saturation. The full-size top-level tests are left out of coverage because their instrumented build takes over an hour. |
-| CI time | `make lint elab test` takes about 35 minutes, over the ten-minute aim, mostly in the Verilator builds of the full-size decoder and top. |
+| CI time | the whole test command has not been timed on a clean clone yet. The last figure, about 35 minutes, was for `make lint elab test` alone, mostly in the Verilator builds of the full-size decoder and top. |
 | Mutant m14 waived | survives the aligner test with resets just after an alignment word, and is not yet proved equivalent (reason in `mutants/table.tsv`). |
 | Reliability marks at LLR 16 | `make sweep` puts the double-precision threshold with marks at LLR 12 about 0.05 dB lower (7.634 against 7.682 dB). The mark level follows the quantizer thresholds 4, 8 and 16, chosen so that a wrong bit is almost never marked. |
 | Combiner sample delay | each combiner holds its samples for 7 stages (about 57,000 flops over four cores at full size) so that the tracker's thresholds arrive with them. |
