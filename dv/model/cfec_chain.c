@@ -38,6 +38,11 @@ static int lane_enabled(const cfec_chain_t *chain, int p) {
   return (chain->config.core_enable >> p) & 1;
 }
 
+/* Combiner of a core, as the samples entering now were set up */
+static int front_enabled(const cfec_chain_t *chain, int p) {
+  return (chain->front_config.core_enable >> p) & 1;
+}
+
 /* DATAPATH RESET */
 static void restart(cfec_chain_t *chain) {
   cfec_tracker_reset(&chain->tracker, chain->n);
@@ -45,7 +50,10 @@ static void restart(cfec_chain_t *chain) {
     chain->stream[p].length = 0;
     cfec_aligner_reset(&chain->aligner[p]);
   }
+  chain->clock = 0;
   chain->valid_clock = 0;
+  chain->front_config = chain->config;
+  chain->front_pending = 0;
   chain->read_state = CFEC_READ_SEARCH;
   chain->epoch++;
   chain->search_from = 0;
@@ -151,7 +159,10 @@ static void map_lanes(cfec_chain_t *chain, int mapped[CFEC_CORES]) {
 }
 
 /* APPLY */
-static void apply_config(cfec_chain_t *chain) {
+/* The samples that entered before the load keep their settings. At a
+   read-side boundary those are the samples of the boundary clock and of the
+   CFEC_FRONT_DEPTH clocks after it. */
+static void apply_config(cfec_chain_t *chain, int at_boundary) {
   const cfec_config_t *next = &chain->pending_config;
   int changed = next->modulation != chain->config.modulation ||
                 cfec_config_cores(next) != cfec_config_cores(&chain->config);
@@ -159,6 +170,10 @@ static void apply_config(cfec_chain_t *chain) {
   chain->config = *next;
   chain->apply_pending = 0;
   chain->applies++;
+  if (chain->front_pending) chain->front_config = chain->front_next;
+  chain->front_next = *next;
+  chain->front_pending = 1;
+  chain->front_switch = chain->clock + (at_boundary ? CFEC_FRONT_DEPTH + 1 : 1);
   if (!changed) return;
   for (int p = 0; p < CFEC_CORES; p++) {
     cfec_aligner_t *aligner = &chain->aligner[p];
@@ -298,7 +313,7 @@ static void frame_boundary(cfec_chain_t *chain) {
 
   if (resync) {
     start_search(chain);
-    if (chain->apply_pending) apply_config(chain);
+    if (chain->apply_pending) apply_config(chain, 1);
     return;
   }
 
@@ -310,7 +325,7 @@ static void frame_boundary(cfec_chain_t *chain) {
   chain->discontinuity_pending = 0;
   chain->next_frame = (chain->next_frame + 1) & 0xFFFF;
   chain->read_time = now + frame_clocks(chain, read.cores);
-  if (chain->apply_pending) apply_config(chain);
+  if (chain->apply_pending) apply_config(chain, 1);
 }
 
 /* Frame starts written in this valid clock drive the synchronization */
@@ -441,9 +456,17 @@ void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t
   }
   chain->in_reset = 0;
 
+  if (chain->front_pending && chain->clock >= chain->front_switch) {
+    chain->front_config = chain->front_next;
+    chain->front_pending = 0;
+  }
+
   /* Apply in the next clock while the read side is not synchronized */
-  if (chain->apply_pending && chain->read_state != CFEC_READ_SYNCED) apply_config(chain);
-  if (!in->valid) return;
+  if (chain->apply_pending && chain->read_state != CFEC_READ_SYNCED) apply_config(chain, 0);
+  if (!in->valid) {
+    chain->clock++;
+    return;
+  }
 
   if (chain->read_state == CFEC_READ_SYNCED && chain->valid_clock == chain->read_time) {
     frame_boundary(chain);
@@ -453,17 +476,19 @@ void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t
   {
     int faults[CFEC_CORES];
     for (int c = 0; c < CFEC_CORES; c++) faults[c] = chain->tracker.core[c].fault_events;
-    int symbols = cfec_symbols_per_clock(&chain->geometry, chain->config.modulation);
-    cfec_tracker_clock(&chain->tracker, &chain->config, in->strobe, in->factor, in->in_i,
+    int symbols = cfec_symbols_per_clock(&chain->geometry, chain->front_config.modulation);
+    cfec_tracker_clock(&chain->tracker, &chain->front_config, in->strobe, in->factor, in->in_i,
                        in->in_q, soft);
     for (int p = 0; p < CFEC_CORES; p++) {
       cfec_aligner_t *aligner = &chain->aligner[p];
       int was_locked = aligner->state == CFEC_LOCK;
       int epoch = aligner->lock_epoch;
-      if (!lane_enabled(chain, p)) continue;
-      for (int i = 0; i < symbols; i++) {
-        stream_push(&chain->stream[p], &soft[p][i], chain->valid_clock);
+      if (front_enabled(chain, p)) {
+        for (int i = 0; i < symbols; i++) {
+          stream_push(&chain->stream[p], &soft[p][i], chain->valid_clock);
+        }
       }
+      if (!lane_enabled(chain, p)) continue;
       cfec_aligner_advance(aligner, &chain->config, &chain->geometry, &chain->stream[p]);
       if (was_locked && (aligner->state != CFEC_LOCK || aligner->lock_epoch != epoch)) {
         mark_unlocked(aligner, epoch, chain->valid_clock);
@@ -485,6 +510,7 @@ void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t
     produce_frame(chain, read);
     chain->read_produced++;
   }
+  chain->clock++;
   chain->valid_clock++;
 }
 

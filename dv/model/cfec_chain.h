@@ -29,16 +29,26 @@ typedef struct cfec_read_frame {
   int lane_modulation[CFEC_CORES];
 } cfec_read_frame_t;
 
+/* Clocks from the sample ports to the deskew read side. An apply that loads
+   at a read-side boundary reaches the samples that enter this many clocks
+   after the samples of the boundary clock, plus one. */
+#define CFEC_FRONT_DEPTH 14
+
 typedef struct cfec_chain {
   int n;
   cfec_geometry_t geometry;
   cfec_config_t config;         /* active set */
   cfec_config_t pending_config;
   int apply_pending;
+  cfec_config_t front_config;   /* settings of the samples entering now */
+  cfec_config_t front_next;
+  int front_pending;
+  long front_switch;            /* clock from which front_next governs the samples */
   cfec_interleave_map_t map[2];
 
   /* Front end since rst_n */
   int in_reset;
+  long clock;                   /* clocks since rst_n, valid or not */
   long valid_clock;
   cfec_tracker_t tracker;
   cfec_symbol_stream_t stream[CFEC_CORES];

@@ -47,6 +47,7 @@ long long cfec_dpi_case(const char *key) {
   if (!strcmp(key, "noiseless")) return dpi_case.noiseless;
   if (!strcmp(key, "apply_frame")) return dpi_case.apply_frame;
   if (!strcmp(key, "apply_mode")) return dpi_case.apply_mode;
+  if (!strcmp(key, "return_apply_frame")) return dpi_case.return_apply_frame;
   if (!strcmp(key, "tready_low_clock")) return dpi_case.tready_low_clock;
   if (!strcmp(key, "tready_low_clocks")) return dpi_case.tready_low_clocks;
   if (!strcmp(key, "target3")) return dpi_case.target3;
@@ -153,6 +154,8 @@ void cfec_dpi_resync(void) { cfec_chain_resync(&dpi_chain); }
 /* presetn puts the shadow and the active set back to their reset values */
 void cfec_dpi_interface_reset(void) {
   cfec_config_reset(&dpi_chain.config);
+  dpi_chain.front_config = dpi_chain.config;
+  dpi_chain.front_pending = 0;
   dpi_chain.apply_pending = 0;
 }
 
