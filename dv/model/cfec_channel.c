@@ -63,9 +63,11 @@ void cfec_case_defaults(cfec_case_t *spec) {
   spec->dead_port = -1;
   spec->slip_port = -1;
   spec->switch_frame = -1;
+  spec->return_frame = -1;
   spec->spoil_core = -1;
   spec->stall_frame = -1;
   spec->apply_frame = -1;
+  spec->return_apply_frame = -1;
   spec->tready_low_clock = -1;
   spec->datapath_reset_clock = -1;
   spec->interface_reset_clock = -1;
@@ -124,6 +126,7 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     else if (!strcmp(key, "switch_frame")) spec->switch_frame = number;
     else if (!strcmp(key, "switch_modulation")) spec->switch_modulation = strstr(value, "16") ? CFEC_16QAM : CFEC_QPSK;
     else if (!strcmp(key, "switch_cores")) spec->switch_cores = number;
+    else if (!strcmp(key, "return_frame")) spec->return_frame = number;
     else if (!strcmp(key, "backpressure_percent")) spec->backpressure_percent = number;
     else if (!strcmp(key, "datapath_reset_clock")) spec->datapath_reset_clock = number;
     else if (!strcmp(key, "interface_reset_clock")) spec->interface_reset_clock = number;
@@ -135,6 +138,7 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     else if (!strcmp(key, "spoil_last")) spec->spoil_last = number;
     else if (!strcmp(key, "apply_frame")) spec->apply_frame = number;
     else if (!strcmp(key, "apply_mode")) spec->apply_mode = number;
+    else if (!strcmp(key, "return_apply_frame")) spec->return_apply_frame = number;
     else if (!strcmp(key, "tready_low_clock")) spec->tready_low_clock = number;
     else if (!strcmp(key, "tready_low_clocks")) spec->tready_low_clocks = number;
     else if (!strcmp(key, "target3")) spec->target3 = number;
@@ -185,7 +189,8 @@ static void generate_frame(cfec_channel_t *channel) {
   const cfec_case_t *spec = &channel->spec;
   int n = geometry->n;
   int f = channel->frame_total;
-  int switched = spec->switch_frame >= 0 && f >= spec->switch_frame;
+  int switched = spec->switch_frame >= 0 && f >= spec->switch_frame &&
+                 !(spec->return_frame >= 0 && f >= spec->return_frame);
   int modulation = switched ? spec->switch_modulation : spec->modulation;
   int cores = switched ? spec->switch_cores : spec->cores;
   int data_clocks = cfec_data_clocks(cores);

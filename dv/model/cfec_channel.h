@@ -46,6 +46,7 @@ typedef struct cfec_case {
   int switch_frame;            /* transmitter frame that takes the new mode */
   int switch_modulation;
   int switch_cores;
+  int return_frame;            /* transmitter frame that goes back to the first mode */
   int spoil_core;              /* logical core whose alignment words are spoiled */
   int spoil_first;             /* first and last transmitter frame spoiled */
   int spoil_last;
@@ -59,6 +60,7 @@ typedef struct cfec_case {
   int expect_truncation;
   int apply_frame;             /* CFG_MODE write and apply before the read side takes this frame */
   int apply_mode;
+  int return_apply_frame;      /* the case's own CFG_MODE again before this frame */
   long tready_low_clock;
   long tready_low_clocks;
   int target3;                 /* measure and check the activity target */

@@ -49,13 +49,35 @@ static int check_payload(const cfec_chain_t *chain, const cfec_channel_t *channe
   return errors;
 }
 
+/* CFG_MODE and CTRL.APPLY in the middle of the frame before the one named,
+   as the top-level testbench writes them */
+static void apply_when_due(cfec_chain_t *chain, const cfec_case_t *spec, int *done) {
+  int frames[2] = {spec->apply_frame, spec->return_apply_frame};
+  int modes[2] = {spec->apply_mode,
+                  spec->config.modulation | (spec->config.core_enable << 4) |
+                      (spec->config.gate_enable << 8)};
+  int step = done[0] ? 1 : 0;
+  int first_clocks = chain->geometry.overhead_clocks + cfec_data_clocks(spec->cores);
+  cfec_config_t config = spec->config;
+
+  if (step > 1 || done[step] || frames[step] < 0) return;
+  if (chain->read_state != CFEC_READ_SYNCED || chain->next_frame != frames[step]) return;
+  if (chain->read_time - chain->valid_clock > first_clocks / 2) return;
+  config.modulation = modes[step] & 1;
+  config.core_enable = (modes[step] >> 4) & 0xF;
+  config.gate_enable = (modes[step] >> 8) & 1;
+  cfec_chain_apply(chain, &config);
+  done[step] = 1;
+}
+
 static int run_case(const char *path, long clocks, int trace) {
   cfec_case_t spec;
   cfec_channel_t channel;
   cfec_chain_t chain;
   cfec_channel_clock_t in;
   int flagged;
-  int errors;
+  int applied[2] = {0, 0};
+  int errors = 0;
 
   if (cfec_case_load(&spec, path)) return 1;
   if (clocks <= 0) clocks = spec.clocks;
@@ -68,9 +90,14 @@ static int run_case(const char *path, long clocks, int trace) {
     cfec_channel_next(&channel, &in);
     if (!rst_n) cfec_channel_restart_groups(&channel);
     cfec_chain_clock(&chain, rst_n, &in);
+    apply_when_due(&chain, &spec, applied);
+  }
+  if ((spec.apply_frame >= 0 && !applied[0]) || (spec.return_apply_frame >= 0 && !applied[1])) {
+    printf("case %s: an apply of the case never went out\n", spec.name);
+    errors = 1;
   }
 
-  errors = check_payload(&chain, &channel, &flagged);
+  errors += check_payload(&chain, &channel, &flagged);
   printf("case %s: %d frames out, first frame %d, %ld substituted lanes, %ld resyncs, "
          "%ld skew overflows, %d flagged blocks, %d errors\n",
          spec.name, cfec_chain_frames(&chain),
