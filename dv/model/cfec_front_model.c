@@ -225,29 +225,34 @@ static void close_group(cfec_tracker_t *tracker, const cfec_config_t *config) {
     core->pending[1] = core->pending[0];
     core->pending[0] = core->faulted;
   }
+  tracker->last_length = tracker->group_clocks;
   tracker->group_clocks = 0;
   tracker->in_group = 0;
 }
 
-/* Variance and erasure of a new group from the state two groups back. Right
-   after rst_n the history holds the reset values. */
+/* New quantizer set at the strobe of group g: the factor of group g-1 with E
+   after group g-2, and the faults decided after group g-2. A group g-1 shorter
+   than 8 valid clocks leaves the set as it is. Right after rst_n the history
+   holds the reset values. */
 static void open_group(cfec_tracker_t *tracker, const int *factor) {
+  int change;
+
   tracker->group++;
   tracker->group_clocks = 0;
   tracker->in_group = 1;
+  change = tracker->group >= 1 && tracker->last_length >= 8;
   for (int t = 0; t < CFEC_TRIBS; t++) {
     cfec_tracker_trib_t *trib = &tracker->trib[t];
-    int clamped = factor[t] < 16 ? 16 : factor[t];
-    int64_t lagged = tracker->group >= 2 ? trib->ewma_history[1] : EWMA_RESET;
-    int64_t variance = (lagged * clamped) >> 14;
-    if (variance > 0xFFFF) variance = 0xFFFF;
-    if (variance < 0) variance = 0;
-    trib->factor = clamped;
-    trib->effective_variance = (int)variance;
+    if (change) {
+      int64_t variance = (trib->ewma_history[1] * trib->factor) >> 14;
+      if (variance > 0xFFFF) variance = 0xFFFF;
+      if (variance < 0) variance = 0;
+      trib->effective_variance = (int)variance;
+    }
+    trib->factor = factor[t] < 16 ? 16 : factor[t];
   }
-  for (int c = 0; c < CFEC_CORES; c++) {
-    tracker->core[c].erase = tracker->group >= 2 ? tracker->core[c].pending[1] : 0;
-  }
+  if (!change) return;
+  for (int c = 0; c < CFEC_CORES; c++) tracker->core[c].erase = tracker->core[c].pending[1];
 }
 
 static int decision_level(int modulation, int sample) {

@@ -93,7 +93,7 @@ typedef struct cfec_tracker_trib {
   int64_t ewma_history[2]; /* E after groups g-1 and g-2 */
   uint32_t sum;
   int factor;            /* F of the current group, clamped */
-  int effective_variance;
+  int effective_variance; /* of the quantizer set in force */
   int thresholds[3];     /* u1..u3 */
   int sign_thresholds[3]; /* v1..v3 */
 } cfec_tracker_trib_t;
@@ -103,7 +103,7 @@ typedef struct cfec_tracker_core {
   int bad_run;
   int good_run;
   int pending[2];        /* decisions of groups g-1 and g-2 */
-  int erase;             /* state applied to the current group */
+  int erase;             /* erasure of the quantizer set in force */
   int fault_events;      /* times the core became faulted */
 } cfec_tracker_core_t;
 
@@ -112,6 +112,7 @@ typedef struct cfec_tracker {
   int group;             /* current group, -1 before the first strobe */
   int in_group;          /* valid clocks count only inside a group */
   int group_clocks;
+  int last_length;       /* valid clocks of the last group that ended */
   cfec_tracker_trib_t trib[CFEC_TRIBS];
   cfec_tracker_core_t core[CFEC_CORES];
   uint64_t ber_margin[CFEC_TRIBS];
