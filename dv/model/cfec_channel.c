@@ -116,6 +116,8 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     else if (!strcmp(key, "port_core")) errors += parse_ints(value, spec->port_core, 4) != 4;
     else if (!strcmp(key, "enhancement")) spec->enhancement = number;
     else if (!strcmp(key, "enhancement_swing")) spec->enhancement_swing = number;
+    else if (!strcmp(key, "short_group_period")) spec->short_group_period = number;
+    else if (!strcmp(key, "short_group_length")) spec->short_group_length = number;
     else if (!strcmp(key, "valid_gap_percent")) spec->valid_gap_percent = number;
     else if (!strcmp(key, "clocks")) spec->clocks = number;
     else if (!strcmp(key, "dead_port")) spec->dead_port = number;
@@ -431,6 +433,10 @@ void cfec_channel_next(cfec_channel_t *channel, cfec_channel_clock_t *out) {
 
   /* Enhancement factors per group */
   if (channel->group_position == 0) {
+    long period = spec->short_group_period;
+    int cut = period > 0 && channel->group_count % period == period - 1;
+    channel->group_length = cut && spec->short_group_length > 0 ? spec->short_group_length : 16;
+    channel->group_count++;
     out->strobe = 1;
     for (int t = 0; t < CFEC_TRIBS; t++) {
       int factor = spec->enhancement;
@@ -444,7 +450,7 @@ void cfec_channel_next(cfec_channel_t *channel, cfec_channel_clock_t *out) {
       channel->factor[t] = factor;
     }
   }
-  channel->group_position = (channel->group_position + 1) % 16;
+  channel->group_position = (channel->group_position + 1) % channel->group_length;
   for (int t = 0; t < CFEC_TRIBS; t++) out->factor[t] = channel->factor[t];
 
   /* Clean samples per port */

@@ -34,6 +34,8 @@ typedef struct cfec_case {
   int port_core[CFEC_CORES];   /* logical core carried by each port */
   int enhancement;             /* mean factor, 64 is 1.0 */
   int enhancement_swing;       /* uniform spread per group */
+  int short_group_period;      /* every this many groups one is cut short, 0 never */
+  int short_group_length;      /* valid clocks of a short group */
   int valid_gap_percent;
   long clocks;                 /* length of the run */
 
@@ -116,6 +118,8 @@ typedef struct cfec_channel {
   long clock;
   long pointer[CFEC_CORES];              /* per port, next symbol */
   int group_position;                    /* valid clocks into the strobe group */
+  int group_length;
+  long group_count;
   int factor[CFEC_TRIBS];
   double noise_sigma;
   double cholesky[CFEC_CORES][CFEC_CORES];
