@@ -362,25 +362,28 @@ module cfec_top_tb;
   // MODE CHANGE
   // The apply is written in the middle of the frame before the one named by
   // the case, so that it lands on the same read-side boundary in the design
-  // and in the model whatever the pipeline depth in front of the deskew.
-  task automatic apply_when_due(inout bit done);
+  // and in the model whatever the pipeline depth in front of the deskew. A
+  // case can name a second frame, before which its own CFG_MODE goes back.
+  task automatic apply_when_due(inout int done);
     int            frame;
+    longint        mode;
     longint        boundary;
     logic   [31:0] status;
-    frame = int'(cfec_dpi_case("apply_frame"));
+    frame = int'(cfec_dpi_case(done == 0 ? "apply_frame" : "return_apply_frame"));
+    mode = cfec_dpi_case(done == 0 ? "apply_mode" : "cfg_mode");
     boundary = cfec_dpi_next_boundary();
-    if (done || frame < 0 || boundary < 0 || cfec_dpi_next_frame() != frame) return;
+    if (done > 1 || frame < 0 || boundary < 0 || cfec_dpi_next_frame() != frame) return;
     if (boundary - cfec_dpi_valid_clock() > longint'(frame_clocks) / 2) return;
-    apb_write(ADDR_CFG_MODE, 32'(cfec_dpi_case("apply_mode")));
+    apb_write(ADDR_CFG_MODE, 32'(mode));
     apb_write(ADDR_CTRL, CTRL_APPLY);
-    cfec_dpi_apply(int'(cfec_dpi_case("apply_mode")), int'(cfec_dpi_case("cfg_align")),
+    cfec_dpi_apply(int'(mode), int'(cfec_dpi_case("cfg_align")),
                    int'(cfec_dpi_case("cfg_deskew")), int'(cfec_dpi_case("cfg_quant")),
                    int'(cfec_dpi_case("cfg_fault")));
     apb_read(ADDR_STATUS, status);
     if ((status & STATUS_APPLY_PENDING) == 0)
       fail("STATUS.APPLY_PENDING is low right after CTRL.APPLY");
-    $display("%t apply of CFG_MODE %h before frame %0d", $time, cfec_dpi_case("apply_mode"), frame);
-    done = 1'b1;
+    $display("%t apply of CFG_MODE %h before frame %0d", $time, mode, frame);
+    done++;
   endtask
 
   // STATUS
@@ -579,7 +582,7 @@ module cfec_top_tb;
     string case_path;
     longint datapath_reset_clock;
     longint interface_reset_clock;
-    bit applied;
+    int applied;
 
     scoreboard        = new();
     errors            = 0;
@@ -607,7 +610,7 @@ module cfec_top_tb;
     activity_clocks   = 0;
     activity_decodes  = 0;
     activity_flips    = 0;
-    applied           = 1'b0;
+    applied           = 0;
     counters_read     = 1'b0;
     tready_low_clock  = -1;
     tready_low_clocks = 0;
@@ -654,7 +657,9 @@ module cfec_top_tb;
         @(posedge clk);
       end
     end
-    if (cfec_dpi_case("apply_frame") >= 0 && !applied) fail("the apply of the case never went out");
+    if ((cfec_dpi_case("apply_frame") >= 0 && applied < 1) ||
+        (cfec_dpi_case("return_apply_frame") >= 0 && applied < 2))
+      fail("an apply of the case never went out");
 
     // Status and counters, with the input held and the sink running free
     backpressure_percent = 0;
