@@ -159,21 +159,16 @@ static void map_lanes(cfec_chain_t *chain, int mapped[CFEC_CORES]) {
 }
 
 /* APPLY */
-/* The samples that entered before the load keep their settings. At a
-   read-side boundary those are the samples of the boundary clock and of the
-   CFEC_FRONT_DEPTH clocks after it. */
-static void apply_config(cfec_chain_t *chain, int at_boundary) {
-  const cfec_config_t *next = &chain->pending_config;
-  int changed = next->modulation != chain->config.modulation ||
-                cfec_config_cores(next) != cfec_config_cores(&chain->config);
+/* The samples that entered before the load keep their settings, and the
+   aligners keep their lock over them. At a read-side boundary those are the
+   samples of the boundary clock and of the CFEC_FRONT_DEPTH clocks after it. */
+static void switch_front(cfec_chain_t *chain) {
+  const cfec_config_t *next = &chain->front_next;
+  int changed = next->modulation != chain->front_config.modulation ||
+                cfec_config_cores(next) != cfec_config_cores(&chain->front_config);
 
-  chain->config = *next;
-  chain->apply_pending = 0;
-  chain->applies++;
-  if (chain->front_pending) chain->front_config = chain->front_next;
-  chain->front_next = *next;
-  chain->front_pending = 1;
-  chain->front_switch = chain->clock + (at_boundary ? CFEC_FRONT_DEPTH + 1 : 1);
+  chain->front_config = *next;
+  chain->front_pending = 0;
   if (!changed) return;
   for (int p = 0; p < CFEC_CORES; p++) {
     cfec_aligner_t *aligner = &chain->aligner[p];
@@ -183,6 +178,16 @@ static void apply_config(cfec_chain_t *chain, int at_boundary) {
     }
     cfec_aligner_hunt(aligner, chain->stream[p].length);
   }
+}
+
+static void apply_config(cfec_chain_t *chain, int at_boundary) {
+  chain->config = chain->pending_config;
+  chain->apply_pending = 0;
+  chain->applies++;
+  if (chain->front_pending) switch_front(chain);
+  chain->front_next = chain->pending_config;
+  chain->front_pending = 1;
+  chain->front_switch = chain->clock + (at_boundary ? CFEC_FRONT_DEPTH + 1 : 1);
 }
 
 void cfec_chain_apply(cfec_chain_t *chain, const cfec_config_t *config) {
@@ -456,10 +461,7 @@ void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t
   }
   chain->in_reset = 0;
 
-  if (chain->front_pending && chain->clock >= chain->front_switch) {
-    chain->front_config = chain->front_next;
-    chain->front_pending = 0;
-  }
+  if (chain->front_pending && chain->clock >= chain->front_switch) switch_front(chain);
 
   /* Apply in the next clock while the read side is not synchronized */
   if (chain->apply_pending && chain->read_state != CFEC_READ_SYNCED) apply_config(chain, 0);
@@ -488,8 +490,8 @@ void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t
           stream_push(&chain->stream[p], &soft[p][i], chain->valid_clock);
         }
       }
-      if (!lane_enabled(chain, p)) continue;
-      cfec_aligner_advance(aligner, &chain->config, &chain->geometry, &chain->stream[p]);
+      if (!front_enabled(chain, p)) continue;
+      cfec_aligner_advance(aligner, &chain->front_config, &chain->geometry, &chain->stream[p]);
       if (was_locked && (aligner->state != CFEC_LOCK || aligner->lock_epoch != epoch)) {
         mark_unlocked(aligner, epoch, chain->valid_clock);
         chain->lock_losses++;

@@ -32,7 +32,8 @@ typedef struct cfec_read_frame {
 /* Clocks from the sample ports to the deskew read side. An apply that loads
    at a read-side boundary reaches the samples that enter this many clocks
    plus one after those of the boundary clock. The specification does not
-   state the depth, so this value is an estimate to be checked on the top. */
+   state the depth, so this is the value at which the mode-change cases agree
+   with the design. */
 #define CFEC_FRONT_DEPTH 14
 
 typedef struct cfec_chain {
