@@ -63,9 +63,11 @@ void cfec_case_defaults(cfec_case_t *spec) {
   spec->dead_port = -1;
   spec->slip_port = -1;
   spec->switch_frame = -1;
+  spec->return_frame = -1;
   spec->spoil_core = -1;
   spec->stall_frame = -1;
   spec->apply_frame = -1;
+  spec->return_apply_frame = -1;
   spec->tready_low_clock = -1;
   spec->datapath_reset_clock = -1;
   spec->interface_reset_clock = -1;
@@ -114,6 +116,8 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     else if (!strcmp(key, "port_core")) errors += parse_ints(value, spec->port_core, 4) != 4;
     else if (!strcmp(key, "enhancement")) spec->enhancement = number;
     else if (!strcmp(key, "enhancement_swing")) spec->enhancement_swing = number;
+    else if (!strcmp(key, "short_group_period")) spec->short_group_period = number;
+    else if (!strcmp(key, "short_group_length")) spec->short_group_length = number;
     else if (!strcmp(key, "valid_gap_percent")) spec->valid_gap_percent = number;
     else if (!strcmp(key, "clocks")) spec->clocks = number;
     else if (!strcmp(key, "dead_port")) spec->dead_port = number;
@@ -124,6 +128,7 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     else if (!strcmp(key, "switch_frame")) spec->switch_frame = number;
     else if (!strcmp(key, "switch_modulation")) spec->switch_modulation = strstr(value, "16") ? CFEC_16QAM : CFEC_QPSK;
     else if (!strcmp(key, "switch_cores")) spec->switch_cores = number;
+    else if (!strcmp(key, "return_frame")) spec->return_frame = number;
     else if (!strcmp(key, "backpressure_percent")) spec->backpressure_percent = number;
     else if (!strcmp(key, "datapath_reset_clock")) spec->datapath_reset_clock = number;
     else if (!strcmp(key, "interface_reset_clock")) spec->interface_reset_clock = number;
@@ -135,6 +140,7 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     else if (!strcmp(key, "spoil_last")) spec->spoil_last = number;
     else if (!strcmp(key, "apply_frame")) spec->apply_frame = number;
     else if (!strcmp(key, "apply_mode")) spec->apply_mode = number;
+    else if (!strcmp(key, "return_apply_frame")) spec->return_apply_frame = number;
     else if (!strcmp(key, "tready_low_clock")) spec->tready_low_clock = number;
     else if (!strcmp(key, "tready_low_clocks")) spec->tready_low_clocks = number;
     else if (!strcmp(key, "target3")) spec->target3 = number;
@@ -185,7 +191,8 @@ static void generate_frame(cfec_channel_t *channel) {
   const cfec_case_t *spec = &channel->spec;
   int n = geometry->n;
   int f = channel->frame_total;
-  int switched = spec->switch_frame >= 0 && f >= spec->switch_frame;
+  int switched = spec->switch_frame >= 0 && f >= spec->switch_frame &&
+                 !(spec->return_frame >= 0 && f >= spec->return_frame);
   int modulation = switched ? spec->switch_modulation : spec->modulation;
   int cores = switched ? spec->switch_cores : spec->cores;
   int data_clocks = cfec_data_clocks(cores);
@@ -426,6 +433,10 @@ void cfec_channel_next(cfec_channel_t *channel, cfec_channel_clock_t *out) {
 
   /* Enhancement factors per group */
   if (channel->group_position == 0) {
+    long period = spec->short_group_period;
+    int cut = period > 0 && channel->group_count % period == period - 1;
+    channel->group_length = cut && spec->short_group_length > 0 ? spec->short_group_length : 16;
+    channel->group_count++;
     out->strobe = 1;
     for (int t = 0; t < CFEC_TRIBS; t++) {
       int factor = spec->enhancement;
@@ -439,7 +450,7 @@ void cfec_channel_next(cfec_channel_t *channel, cfec_channel_clock_t *out) {
       channel->factor[t] = factor;
     }
   }
-  channel->group_position = (channel->group_position + 1) % 16;
+  channel->group_position = (channel->group_position + 1) % channel->group_length;
   for (int t = 0; t < CFEC_TRIBS; t++) out->factor[t] = channel->factor[t];
 
   /* Clean samples per port */

@@ -34,6 +34,8 @@ typedef struct cfec_case {
   int port_core[CFEC_CORES];   /* logical core carried by each port */
   int enhancement;             /* mean factor, 64 is 1.0 */
   int enhancement_swing;       /* uniform spread per group */
+  int short_group_period;      /* every this many groups one is cut short, 0 never */
+  int short_group_length;      /* valid clocks of a short group */
   int valid_gap_percent;
   long clocks;                 /* length of the run */
 
@@ -46,6 +48,7 @@ typedef struct cfec_case {
   int switch_frame;            /* transmitter frame that takes the new mode */
   int switch_modulation;
   int switch_cores;
+  int return_frame;            /* transmitter frame that goes back to the first mode */
   int spoil_core;              /* logical core whose alignment words are spoiled */
   int spoil_first;             /* first and last transmitter frame spoiled */
   int spoil_last;
@@ -59,6 +62,7 @@ typedef struct cfec_case {
   int expect_truncation;
   int apply_frame;             /* CFG_MODE write and apply before the read side takes this frame */
   int apply_mode;
+  int return_apply_frame;      /* the case's own CFG_MODE again before this frame */
   long tready_low_clock;
   long tready_low_clocks;
   int target3;                 /* measure and check the activity target */
@@ -114,6 +118,8 @@ typedef struct cfec_channel {
   long clock;
   long pointer[CFEC_CORES];              /* per port, next symbol */
   int group_position;                    /* valid clocks into the strobe group */
+  int group_length;
+  long group_count;
   int factor[CFEC_TRIBS];
   double noise_sigma;
   double cholesky[CFEC_CORES][CFEC_CORES];
