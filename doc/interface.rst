@@ -109,11 +109,12 @@ All ports are synchronous to ``clk``. Inputs are sampled at the rising edge.
    * - ``enh_strobe``
      - in
      - 1
-     - marks the first valid clock of a 16-clock sample group
+     - marks the first valid clock of a sample group of up to 16 valid clocks
    * - ``enh_factor[t]``
      - in
      - 8 × 8
-     - noise-enhancement factor of tributary t, valid with ``enh_strobe``
+     - noise-enhancement factor of tributary t, valid with ``enh_strobe``, sets
+       the thresholds of the next group
    * - ``m_axis_tvalid``, ``m_axis_tready``
      - out, in
      - 1, 1
@@ -200,11 +201,11 @@ The max-log LLR of a bit with sample y, per real dimension and noise variance
 - 16QAM b1: L = 64·(64 - |y|)/σ².
 
 The LLR thresholds are 4, 8 and 16. They are turned into amplitude thresholds
-once per block, so the combiner only compares. The top threshold sets the
+once per group, so the combiner only compares. The top threshold sets the
 reliability mark, and it is high so that a wrong bit is almost never marked
 (at the decoder's threshold about one marked error in 10^8 bits), because a
 marked error can never be corrected. With σ²ₑ the effective variance
-of the block (see Channel-quality tracker), every threshold is a 16-bit integer
+in force (see Channel-quality tracker), every threshold is a 16-bit integer
 computed by truncating shifts:
 
 .. list-table::
@@ -238,11 +239,10 @@ Channel-quality tracker
 Samples are taken in groups of 16 valid clocks. A group starts at a valid clock
 with ``enh_strobe`` high, and the factor F_g of each tributary in that clock
 belongs to group g. A group ends after 16 valid clocks or at the next strobe,
-whichever comes first. Valid clocks outside a group are not counted and keep
-the thresholds and fault state of the last group. Group numbers count from the
-first strobe after ``rst_n`` rises. Samples before that strobe are quantized
-with the reset value of E and a factor of 64. The modulation of a sample is the
-active one in the clock it enters.
+whichever comes first, so its length L_g is 1 to 16 valid clocks. Valid clocks
+outside a group are not counted. Group numbers count from the first strobe
+after ``rst_n`` rises. The modulation of a sample is the active one in the
+clock it enters.
 
 The factor is unsigned with 6 fraction bits (64 is 1.0). Values below 16 are
 taken as 16. Its reciprocal is R = round(16384 / F), computed by table.
@@ -256,23 +256,51 @@ to 63 and +96 from 64 up.
 At the end of group g:
 
 - V_g = sum >> 6 (the block mean);
-- W_g = (V_g · R_g) >> 8, saturated to 16 bits;
+- W_g = (V_g · R_g) >> 8, saturated to 16 bits, with R_g from F_g;
 - E ← E + (((W_g << 8) - E) >>> ``EWMA_SHIFT``), with E a signed 32-bit value
   holding 8 fraction bits and ``>>>`` an arithmetic shift. E is 65,536 (256.0)
   after ``rst_n``.
 
-The effective variance of group g is σ²ₑ = (E·F_g) >> 14, saturated to 16 bits,
-where E is the value after group g-2 (after ``rst_n``, the reset value serves
-groups 0 and 1). Thresholds of group g use this σ²ₑ. The lag of two groups
-gives the pipeline time to finish the sums.
+We write E_g for the value of E after group g, and E_(-1) = 65,536.
+
+Quantizer set
+~~~~~~~~~~~~~
+
+The thresholds of a core's two tributaries and its erasure state form the
+core's quantizer set. The set changes only in the valid clock of a strobe, and
+the new set governs the samples of that clock and of every later valid clock
+up to the next change. Valid clocks outside a group keep the set in force.
+
+At the strobe that starts group g, for g ≥ 1 and L_(g-1) ≥ 8, the set becomes:
+
+- thresholds from σ²ₑ = (E_(g-2) · F_(g-1)) >> 14, saturated to 16 bits;
+- erasure of every core that was faulted at the end of group g-2 (no core for
+  g = 1).
+
+The factor strobed with a group therefore sets the thresholds of the next
+group, and E lags by two groups. When L_(g-1) < 8 the set does not change at the
+strobe of group g, and F_(g-1) never sets thresholds (it still gives R_(g-1)).
+This is because the tracker needs 8 valid clocks after the end of group g-2 to
+form the new set.
+From ``rst_n`` until the first change, the set is the reset set: σ²ₑ = 256
+(E = 65,536 and a factor of 64) and no erasure. Group 0 and the samples before
+it always use the reset set.
+
+For example, with groups of 16 valid clocks, group 5 uses F_4 and E_3 and the
+fault state after group 3. When group 4 has only 5 valid clocks, group 5 keeps
+the set of group 4 (from F_3 and E_2), and group 6 uses F_5 and E_4 if group 5
+has at least 8 valid clocks.
+
+Core faults and BER
+~~~~~~~~~~~~~~~~~~~
 
 A core is bad in group g when V_g of either of its tributaries exceeds
 ``FAULT_LEVEL``. A collapsed core gives V_g = 4,096 in QPSK and 1,024 in
 16QAM, so software sets ``FAULT_LEVEL`` with the modulation (the reset value
 suits QPSK). A count of zero in ``FAULT_ENTER``, ``FAULT_EXIT``, ``LOCK_CNT``,
-``UNLOCK_CNT`` or ``ID_PERSIST`` acts as one. After ``FAULT_ENTER`` consecutive bad groups it is faulted,
-and after ``FAULT_EXIT`` consecutive good groups it recovers. The fault state
-decided at the end of group g applies to the samples of group g+2 onward. A
+``UNLOCK_CNT`` or ``ID_PERSIST`` acts as one. After ``FAULT_ENTER`` consecutive
+bad groups it is faulted, and after ``FAULT_EXIT`` consecutive good groups it
+recovers. The fault state reaches the samples through the quantizer set. A
 faulted core emits erased soft bits with the erasure mark.
 
 For the pre-FEC BER estimate, each tributary counts the sample values of its
