@@ -141,3 +141,18 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        lane is more than READ_MARGIN + 8 clocks ahead of it.
      - ``deskew_n32`` and ``deskew_n128`` (slip and rejoin at an earlier skew triggers the lag resynchronization)
      - passes
+   * - R15
+     - The thresholds of a group are formed from the enhancement factor
+       strobed with that same group, which arrives with the group's first
+       sample. Every combiner then holds its samples for 7 register stages
+       until the thresholds are ready, about 57,000 flops over four cores at
+       full size, clocked every cycle in each of eight instances per line card.
+     - minor
+     - The factor strobed with group g sets the thresholds from group g+1 on,
+       with E after group g-1, and the tracker loads the new set in the clock
+       of the next strobe. A group of fewer than 8 valid clocks passes on no
+       set, and the group after it keeps the set in force. The combiner keeps
+       its own two stages, so soft bits leave 2 clocks after the sample port
+       instead of 9. Review pending.
+     - ``combiner_n32`` and ``combiner_n128`` (groups of 1 to 22 valid clocks, with 7 and 8 drawn often, against the group-level reference); the tracker checker asserts that every set load used the state after the group before the latest one
+     - unit tests pass, top-level tests wait for the C model to follow the rule

@@ -45,7 +45,7 @@ package cfec_pkg;
   // Quantizer thresholds on the sample amplitude, saturated at the top
   localparam int THRESHOLD_W = 8;
   localparam int THRESHOLDS = 3;
-  localparam int QUANT_DELAY = 8;  // port to quantizer compare, in clocks
+  localparam int COMBINER_DEPTH = 2;  // sample port to soft-bit interface, in clocks
 
   // Window and decoder
   localparam int SLOTS = 8;

@@ -13,7 +13,7 @@ module cfec_combiner_checker
     input soft_t [CORE_BITS-1:0] soft_bits
 );
 
-  localparam int LATENCY = QUANT_DELAY + 1;
+  localparam int LATENCY = COMBINER_DEPTH;
 
   // Values sampled at the first edge predate any reset, so checks start one
   // clock later.

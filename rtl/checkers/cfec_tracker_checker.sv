@@ -4,8 +4,8 @@ module cfec_tracker_checker
 (
     input logic                   clk,
     input logic                   rst_n,
-    input logic                   threshold_start,
-    input logic [      1:0]       threshold_tag,
+    input logic                   set_load,
+    input logic [      1:0]       next_tag,
     input logic [      1:0]       latest_tag,
     input logic                   close_5,
     input logic [TRIBS-1:0][15:0] scaled_5,
@@ -27,15 +27,26 @@ module cfec_tracker_checker
   end
 
   // GROUP LAG
-  // The thresholds of group g need the state after group g-2, and the state
-  // after group g must not have landed yet
+  // A strobe loads the set formed from the state two clocks earlier. The set
+  // of group g needs the state after group g-2 then, and the state after
+  // group g-1 may have landed as well.
+  localparam int SET_STAGES = 2;
+
+  logic [SET_STAGES-1:0] state_ready = '0;
+
+  always @(posedge clk) begin
+    state_ready <= {
+      state_ready[SET_STAGES-2:0], latest_tag == next_tag - 2'd1 || latest_tag == next_tag - 2'd2
+    };
+  end
+
   a_state_lag :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      started && threshold_start |->
-      latest_tag == threshold_tag - 2'd1 || latest_tag == threshold_tag - 2'd2)
+  assert property (@(posedge clk) disable iff (!rst_n) started && set_load |-> state_ready[SET_STAGES-1])
   else
     $error(
-        "thresholds of group %0d started with the state after group %0d", threshold_tag, latest_tag
+        "group %0d took a set formed before the state after group %0d landed",
+        next_tag,
+        next_tag - 2'd2
     );
 
   // EWMA RANGE
@@ -79,8 +90,8 @@ endmodule
 bind cfec_tracker cfec_tracker_checker u_checker (
     .clk             (clk),
     .rst_n           (rst_n),
-    .threshold_start (start_pipe[FACTOR_STAGES-1]),
-    .threshold_tag   (tag_pipe[FACTOR_STAGES-1]),
+    .set_load        (set_load),
+    .next_tag        (next_tag),
     .latest_tag      (latest_tag),
     .close_5         (close_5),
     .scaled_5        (scaled_5),

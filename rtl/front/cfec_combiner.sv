@@ -14,12 +14,11 @@ module cfec_combiner
           cfec_soft_if.source                      soft_out
 );
 
-  localparam int RAW_STAGES = QUANT_DELAY - 1;  // register stages before the compare stage
   localparam int QAM_LANES = LANES_PER_POL / 2;  // symbol lanes per polarization in 16QAM
   localparam int AMPLITUDE_W = SAMPLE_W;  // |y| reaches 128
   localparam int DISTANCE_W = SAMPLE_W - 1;  // ||y| - 64| reaches 64
   localparam int COMPONENTS = 2;  // I and Q
-  localparam int DRAIN_W = $clog2(QUANT_DELAY + 2);
+  localparam int DRAIN_W = $clog2(COMBINER_DEPTH + 1);
   localparam logic [AMPLITUDE_W-1:0] INNER_EDGE = AMPLITUDE_W'(64);
 
   typedef logic [POLS-1:0][LANES_PER_POL-1:0][COMPONENTS-1:0][SAMPLE_W-1:0] sample_set_t;
@@ -37,7 +36,7 @@ module cfec_combiner
 
   always_ff @(posedge clk) begin
     if (!rst_n || core_enabled) begin
-      drain_count <= DRAIN_W'(QUANT_DELAY + 1);
+      drain_count <= DRAIN_W'(COMBINER_DEPTH);
     end else if (drain_count != '0) begin
       drain_count <= drain_count - 1'b1;
     end
@@ -50,14 +49,17 @@ module cfec_combiner
       .gated_clk  (gated_clk)
   );
 
-  // SAMPLE DELAY
-  // Samples wait here for the thresholds of their group, which the tracker
-  // releases QUANT_DELAY clocks after the group's first sample.
-  sample_set_t                  in_samples;
-  logic        [RAW_STAGES-1:0] raw_valid;
-  logic        [RAW_STAGES-1:0] raw_qam;
-  logic        [RAW_STAGES-1:0] raw_three_core;
-  sample_set_t [RAW_STAGES-1:0] raw_samples;
+  // AMPLITUDES
+  // The tracker loads the thresholds of a group in the clock of its strobe,
+  // so the samples of that clock meet them at the compare stage.
+  sample_set_t                                                                in_samples;
+  logic                                                                       compare_valid;
+  logic                                                                       compare_qam;
+  logic                                                                       compare_three_core;
+  logic        [POLS-1:0][LANES_PER_POL-1:0][COMPONENTS-1:0]                  compare_sign;
+  logic        [POLS-1:0][LANES_PER_POL-1:0][COMPONENTS-1:0][AMPLITUDE_W-1:0] compare_amplitude;
+  logic        [POLS-1:0][    QAM_LANES-1:0][COMPONENTS-1:0][ DISTANCE_W-1:0] compare_distance;
+  logic        [POLS-1:0][LANES_PER_POL-1:0][COMPONENTS-1:0][AMPLITUDE_W-1:0] next_amplitude;
 
   for (genvar pol = 0; pol < POLS; pol++) begin : g_in_pol
     for (genvar lane = 0; lane < LANES_PER_POL; lane++) begin : g_in_lane
@@ -67,35 +69,12 @@ module cfec_combiner
     end
   end
 
-  always_ff @(posedge gated_clk) begin
-    if (!rst_n) begin
-      raw_valid <= '0;
-    end else begin
-      raw_valid <= {raw_valid[RAW_STAGES-2:0], in_valid && core_enabled};
-    end
-  end
-
-  always_ff @(posedge gated_clk) begin
-    raw_qam <= {raw_qam[RAW_STAGES-2:0], cfg.modulation == MOD_16QAM};
-    raw_three_core <= {raw_three_core[RAW_STAGES-2:0], cfg.three_core};
-    raw_samples <= {raw_samples[RAW_STAGES-2:0], in_samples};
-  end
-
-  // AMPLITUDES
-  logic                                                                compare_valid;
-  logic                                                                compare_qam;
-  logic                                                                compare_three_core;
-  logic [POLS-1:0][LANES_PER_POL-1:0][COMPONENTS-1:0]                  compare_sign;
-  logic [POLS-1:0][LANES_PER_POL-1:0][COMPONENTS-1:0][AMPLITUDE_W-1:0] compare_amplitude;
-  logic [POLS-1:0][    QAM_LANES-1:0][COMPONENTS-1:0][ DISTANCE_W-1:0] compare_distance;
-  logic [POLS-1:0][LANES_PER_POL-1:0][COMPONENTS-1:0][AMPLITUDE_W-1:0] next_amplitude;
-
   always_comb begin
     for (int pol = 0; pol < POLS; pol++) begin
       for (int lane = 0; lane < LANES_PER_POL; lane++) begin
         for (int component = 0; component < COMPONENTS; component++) begin
           logic [SAMPLE_W-1:0] sample;
-          sample = raw_samples[RAW_STAGES-1][pol][lane][component];
+          sample = in_samples[pol][lane][component];
           next_amplitude[pol][lane][component] = sample[SAMPLE_W-1] ? AMPLITUDE_W'(-sample) :
               AMPLITUDE_W'(sample);
         end
@@ -107,19 +86,18 @@ module cfec_combiner
     if (!rst_n) begin
       compare_valid <= 1'b0;
     end else begin
-      compare_valid <= raw_valid[RAW_STAGES-1];
+      compare_valid <= in_valid && core_enabled;
     end
   end
 
   always_ff @(posedge gated_clk) begin
-    compare_qam <= raw_qam[RAW_STAGES-1];
-    compare_three_core <= raw_three_core[RAW_STAGES-1];
+    compare_qam <= cfg.modulation == MOD_16QAM;
+    compare_three_core <= cfg.three_core;
     compare_amplitude <= next_amplitude;
     for (int pol = 0; pol < POLS; pol++) begin
       for (int lane = 0; lane < LANES_PER_POL; lane++) begin
         for (int component = 0; component < COMPONENTS; component++) begin
-          compare_sign[pol][lane][component] <=
-              raw_samples[RAW_STAGES-1][pol][lane][component][SAMPLE_W-1];
+          compare_sign[pol][lane][component] <= in_samples[pol][lane][component][SAMPLE_W-1];
         end
       end
       for (int lane = 0; lane < QAM_LANES; lane++) begin
@@ -189,17 +167,17 @@ module cfec_combiner
   // LINE VALID
   // Every valid input clock is passed on the free-running clock, one stage for
   // each sample stage, so the deskew keeps its time base while this core is stopped.
-  logic [QUANT_DELAY:0] line_valid;
+  logic [COMBINER_DEPTH-1:0] line_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       line_valid <= '0;
     end else begin
-      line_valid <= {line_valid[QUANT_DELAY-1:0], in_valid};
+      line_valid <= {line_valid[COMBINER_DEPTH-2:0], in_valid};
     end
   end
 
-  assign soft_out.line_valid = line_valid[QUANT_DELAY];
+  assign soft_out.line_valid = line_valid[COMBINER_DEPTH-1];
 
   // The aligner follows a settings change with the first word taken under it
   always_ff @(posedge gated_clk) begin

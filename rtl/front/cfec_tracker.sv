@@ -40,7 +40,8 @@ module cfec_tracker
   localparam int RUN_W = 8;
   localparam int RECIPROCAL_SPLIT = 6;
   localparam int FACTOR_SPLIT = 4;
-  localparam int FACTOR_STAGES = 4;  // stages 2 to 5 of the threshold path
+  localparam int SET_CLOCKS = 8;  // valid clocks a group needs to pass on a new set
+  localparam int SET_COUNT_W = $clog2(SET_CLOCKS + 1);
   localparam int AMPLITUDE_W = SAMPLE_W;
   localparam logic [FACTOR_W-1:0] FACTOR_FLOOR = FACTOR_W'(16);
   localparam logic [EWMA_W-1:0] EWMA_RESET = EWMA_W'(65536);
@@ -356,9 +357,8 @@ module cfec_tracker
   end
 
   // EWMA AND FAULT STATE
-  // The state after the two latest groups is kept, because the thresholds of
-  // group g read the state after group g-2 while group g-1 may already have
-  // closed.
+  // The state after the two latest groups is kept, because the set of group g
+  // reads the state after group g-2 while group g-1 may already have closed.
 
   logic [TRIBS-1:0][EWMA_W-1:0] ewma_latest;
   logic [TRIBS-1:0][EWMA_W-1:0] ewma_previous;
@@ -448,70 +448,67 @@ module cfec_tracker
     end
   end
 
-  // FACTOR DELAY
-  // The thresholds of group g start at stage 5, the first stage at which the
-  // state after group g-2 is certain to have landed, even when group g-1 is a
-  // single clock long.
-  logic [FACTOR_STAGES-1:0]                          start_pipe;
-  logic [FACTOR_STAGES-1:0][TAG_W-1:0]               tag_pipe;
-  logic [FACTOR_STAGES-1:0][TRIBS-1:0][FACTOR_W-1:0] factor_pipe;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      start_pipe <= '0;
-      tag_pipe   <= '0;
-    end else begin
-      start_pipe <= {start_pipe[FACTOR_STAGES-2:0], strobe_1};
-      tag_pipe   <= {tag_pipe[FACTOR_STAGES-2:0], next_tag};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    factor_pipe <= {factor_pipe[FACTOR_STAGES-2:0], factor_1};
-  end
-
-  // EFFECTIVE VARIANCE
+  // NEXT SET
+  // The set for the next group is formed every clock from the factor of the
+  // latest strobe and the state after the group before it. That state lands
+  // at most 6 clocks after the latest strobe, so after SET_CLOCKS valid
+  // clocks both stages below hold it.
   localparam int EFFECTIVE_W = EWMA_W + FACTOR_W;
 
-  logic                                               start_6;
-  logic                                               start_7;
-  logic [CORES-1:0]                                   erase_6;
-  logic [CORES-1:0]                                   erase_7;
-  logic [TRIBS-1:0][         EWMA_W+FACTOR_SPLIT-1:0] effective_low_6;
-  logic [TRIBS-1:0][EWMA_W+FACTOR_W-FACTOR_SPLIT-1:0] effective_high_6;
-  logic [TRIBS-1:0][                       VAR_W-1:0] sigma_7;
-  logic                                               use_previous;
-
-  assign use_previous = latest_tag == tag_pipe[FACTOR_STAGES-1] - 1'b1;
+  logic [      TRIBS-1:0][                    FACTOR_W-1:0] latest_factor;
+  logic [SET_COUNT_W-1:0]                                   valid_since_strobe;
+  logic                                                     set_load;
+  logic                                                     use_previous;
+  logic [      CORES-1:0]                                   effective_erase;
+  logic [      TRIBS-1:0][         EWMA_W+FACTOR_SPLIT-1:0] effective_low;
+  logic [      TRIBS-1:0][EWMA_W+FACTOR_W-FACTOR_SPLIT-1:0] effective_high;
+  logic [      CORES-1:0]                                   next_erase;
+  logic [      TRIBS-1:0][                       VAR_W-1:0] next_sigma;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      start_6 <= 1'b0;
-      start_7 <= 1'b0;
-    end else begin
-      start_6 <= start_pipe[FACTOR_STAGES-1];
-      start_7 <= start_6;
+    if (in_valid && enh_strobe) begin
+      for (int trib = 0; trib < TRIBS; trib++) begin
+        latest_factor[trib] <= enh_factor[trib] < FACTOR_FLOOR ? FACTOR_FLOOR : enh_factor[trib];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    erase_6 <= use_previous ? fault_previous : fault_latest;
-    erase_7 <= erase_6;
+    if (!rst_n) begin
+      valid_since_strobe <= '0;
+    end else if (in_valid && enh_strobe) begin
+      valid_since_strobe <= SET_COUNT_W'(1);
+    end else if (in_valid && valid_since_strobe != '0
+        && valid_since_strobe != SET_COUNT_W'(SET_CLOCKS)) begin
+      valid_since_strobe <= valid_since_strobe + 1'b1;
+    end
+  end
+
+  // No count before the first strobe, so group 0 keeps the reset set
+  assign set_load = in_valid && enh_strobe && valid_since_strobe == SET_COUNT_W'(SET_CLOCKS);
+
+  // The latest group may have closed and landed too, and then the state
+  // before it is the previous one
+  assign use_previous = latest_tag == next_tag - 1'b1;
+
+  always_ff @(posedge clk) begin
+    effective_erase <= use_previous ? fault_previous : fault_latest;
+    next_erase <= effective_erase;
     for (int trib = 0; trib < TRIBS; trib++) begin
       logic [EWMA_W-1:0] ewma;
       logic [FACTOR_W-1:0] factor;
       logic [EFFECTIVE_W-1:0] effective;
       logic [EFFECTIVE_W-15:0] shifted;
       ewma   = use_previous ? ewma_previous[trib] : ewma_latest[trib];
-      factor = factor_pipe[FACTOR_STAGES-1][trib];
-      effective_low_6[trib] <= (EWMA_W + FACTOR_SPLIT)'(ewma)
+      factor = latest_factor[trib];
+      effective_low[trib] <= (EWMA_W + FACTOR_SPLIT)'(ewma)
           * (EWMA_W + FACTOR_SPLIT)'(factor[FACTOR_SPLIT-1:0]);
-      effective_high_6[trib] <= (EWMA_W + FACTOR_W - FACTOR_SPLIT)'(ewma)
+      effective_high[trib] <= (EWMA_W + FACTOR_W - FACTOR_SPLIT)'(ewma)
           * (EWMA_W + FACTOR_W - FACTOR_SPLIT)'(factor[FACTOR_W-1:FACTOR_SPLIT]);
-      effective = EFFECTIVE_W'(effective_low_6[trib])
-          + (EFFECTIVE_W'(effective_high_6[trib]) << FACTOR_SPLIT);
+      effective = EFFECTIVE_W'(effective_low[trib])
+          + (EFFECTIVE_W'(effective_high[trib]) << FACTOR_SPLIT);
       shifted = (EFFECTIVE_W - 14)'(effective >> 14);
-      sigma_7[trib] <= shifted > (EFFECTIVE_W - 14)'({VAR_W{1'b1}}) ? '1 : VAR_W'(shifted);
+      next_sigma[trib] <= shifted > (EFFECTIVE_W - 14)'({VAR_W{1'b1}}) ? '1 : VAR_W'(shifted);
     end
   end
 
@@ -561,13 +558,13 @@ module cfec_tracker
         qam_sign_threshold[trib]  <= sign_thresholds(SIGMA_RESET);
       end
       erase <= '0;
-    end else if (start_7) begin
+    end else if (set_load) begin
       for (int trib = 0; trib < TRIBS; trib++) begin
-        qpsk_threshold[trib]      <= reference_thresholds(sigma_7[trib], 5);
-        qam_outer_threshold[trib] <= reference_thresholds(sigma_7[trib], 4);
-        qam_sign_threshold[trib]  <= sign_thresholds(sigma_7[trib]);
+        qpsk_threshold[trib]      <= reference_thresholds(next_sigma[trib], 5);
+        qam_outer_threshold[trib] <= reference_thresholds(next_sigma[trib], 4);
+        qam_sign_threshold[trib]  <= sign_thresholds(next_sigma[trib]);
       end
-      erase <= erase_7;
+      erase <= next_erase;
     end
   end
 

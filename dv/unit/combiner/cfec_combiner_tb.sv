@@ -9,7 +9,7 @@ module cfec_combiner_tb;
   localparam int RESET_CYCLES = 3;
   localparam int SETTLE_CYCLES = 40;
   localparam longint WATCHDOG_CYCLES = PHASES * (PHASE_CYCLES + SETTLE_CYCLES + 20) + 1000;
-  localparam int LATENCY = QUANT_DELAY + 1;
+  localparam int LATENCY = COMBINER_DEPTH;
   localparam int PORT_W = LANES * SAMPLE_W;
 
   logic                                    clk;
@@ -249,6 +249,7 @@ module cfec_combiner_tb;
           0: group_target = $urandom_range(1, 15);
           1: group_target = $urandom_range(17, 22);
           2: group_target = $urandom_range(1, 3);
+          3: group_target = $urandom_range(7, 8);
           default: group_target = 16;
         endcase
       end

@@ -3,6 +3,7 @@ package cfec_front_reference_pkg;
   import cfec_pkg::*;
 
   localparam int GROUP_CLOCKS = 16;
+  localparam int SET_CLOCKS = 8;  // a shorter group passes on no set
   localparam int VALUES = 4;
 
   typedef struct {
@@ -46,6 +47,7 @@ package cfec_front_reference_pkg;
     int unsigned group_margin[TRIBS];
     int unsigned group_values;
     int group_factor[TRIBS];
+    int latest_length;
 
     // State after every closed group, by group number
     longint ewma_after[$][TRIBS];
@@ -67,9 +69,10 @@ package cfec_front_reference_pkg;
         good_run[core] = 0;
         expected[core].delete();
       end
-      group_open   = 0;
+      group_open = 0;
       group_clocks = 0;
       group_number = 0;
+      latest_length = 0;
       ewma_after.delete();
       fault_after.delete();
       closed.delete();
@@ -94,7 +97,7 @@ package cfec_front_reference_pkg;
       return sample - level;
     endfunction
 
-    // Thresholds of a group from the state two groups back and its own factors
+    // Set of a group from the state two groups back and the factors of the group before
     function quantizer_t thresholds_for(int group, int factor[TRIBS] = '{default: 64});
       quantizer_t set;
       for (int trib = 0; trib < TRIBS; trib++) begin
@@ -168,6 +171,7 @@ package cfec_front_reference_pkg;
       ewma_after.push_back(ewma);
       fault_after.push_back(fault);
       closed.push_back(record);
+      latest_length = group_clocks;
       group_open = 0;
     endfunction
 
@@ -184,6 +188,9 @@ package cfec_front_reference_pkg;
                        int sample_q[CORES][LANES]);
       if (strobe) begin
         if (group_open) close_group();
+        if (group_number >= 1 && latest_length >= SET_CLOCKS) begin
+          current = thresholds_for(group_number, group_factor);
+        end
         group_open   = 1;
         group_clocks = 0;
         foreach (group_sum[trib]) begin
@@ -192,7 +199,6 @@ package cfec_front_reference_pkg;
           group_factor[trib] = factor[trib];
         end
         group_values = 0;
-        current = thresholds_for(group_number, factor);
         group_number++;
       end
 
