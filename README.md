@@ -132,4 +132,3 @@ size have not been synthesized yet.
 | CI time | `make lint elab test` takes about 35 minutes, over the ten-minute aim, mostly in the Verilator builds of the full-size decoder and top. |
 | Mutant m14 waived | survives the aligner test with resets just after an alignment word, and is not yet proved equivalent (reason in `mutants/table.tsv`). |
 | Reliability marks at LLR 16 | `make sweep` puts the double-precision threshold with marks at LLR 12 about 0.05 dB lower (7.634 against 7.682 dB). The mark level follows the quantizer thresholds 4, 8 and 16, chosen so that a wrong bit is almost never marked. |
-| Combiner sample delay | each combiner holds its samples for 7 stages (about 57,000 flops over four cores at full size) so that the tracker's thresholds arrive with them. |
