@@ -66,6 +66,7 @@ void cfec_case_defaults(cfec_case_t *spec) {
   spec->spoil_core = -1;
   spec->stall_frame = -1;
   spec->apply_frame = -1;
+  spec->resync_frame = -1;
   spec->tready_low_clock = -1;
   spec->datapath_reset_clock = -1;
   spec->interface_reset_clock = -1;
@@ -118,6 +119,7 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     else if (!strcmp(key, "clocks")) spec->clocks = number;
     else if (!strcmp(key, "dead_port")) spec->dead_port = number;
     else if (!strcmp(key, "dead_clock")) spec->dead_clock = number;
+    else if (!strcmp(key, "dead_clocks")) spec->dead_clocks = number;
     else if (!strcmp(key, "slip_port")) spec->slip_port = number;
     else if (!strcmp(key, "slip_clock")) spec->slip_clock = number;
     else if (!strcmp(key, "slip_symbols")) spec->slip_symbols = number;
@@ -135,6 +137,7 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     else if (!strcmp(key, "spoil_last")) spec->spoil_last = number;
     else if (!strcmp(key, "apply_frame")) spec->apply_frame = number;
     else if (!strcmp(key, "apply_mode")) spec->apply_mode = number;
+    else if (!strcmp(key, "resync_frame")) spec->resync_frame = number;
     else if (!strcmp(key, "tready_low_clock")) spec->tready_low_clock = number;
     else if (!strcmp(key, "tready_low_clocks")) spec->tready_low_clocks = number;
     else if (!strcmp(key, "target3")) spec->target3 = number;
@@ -498,7 +501,10 @@ void cfec_channel_next(cfec_channel_t *channel, cfec_channel_clock_t *out) {
           noise *= scale;
         }
         int8_t sample = quantize(clean + noise);
-        if (p == spec->dead_port && clock >= spec->dead_clock) sample = 0;
+        if (p == spec->dead_port && clock >= spec->dead_clock &&
+            (spec->dead_clocks == 0 || clock < spec->dead_clock + spec->dead_clocks)) {
+          sample = 0;
+        }
         if (component) out->in_q[p][l] = sample;
         else out->in_i[p][l] = sample;
       }

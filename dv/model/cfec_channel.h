@@ -40,6 +40,7 @@ typedef struct cfec_case {
   /* Impairments, disabled with -1 */
   int dead_port;
   long dead_clock;
+  long dead_clocks;            /* length of the outage, 0 for a core that stays dead */
   int slip_port;
   long slip_clock;
   int slip_symbols;            /* positive drops symbols, negative repeats */
@@ -59,6 +60,7 @@ typedef struct cfec_case {
   int expect_truncation;
   int apply_frame;             /* CFG_MODE write and apply before the read side takes this frame */
   int apply_mode;
+  int resync_frame;            /* CTRL.RESYNC before the read side takes this frame */
   long tready_low_clock;
   long tready_low_clocks;
   int target3;                 /* measure and check the activity target */

@@ -47,6 +47,7 @@ long long cfec_dpi_case(const char *key) {
   if (!strcmp(key, "noiseless")) return dpi_case.noiseless;
   if (!strcmp(key, "apply_frame")) return dpi_case.apply_frame;
   if (!strcmp(key, "apply_mode")) return dpi_case.apply_mode;
+  if (!strcmp(key, "resync_frame")) return dpi_case.resync_frame;
   if (!strcmp(key, "tready_low_clock")) return dpi_case.tready_low_clock;
   if (!strcmp(key, "tready_low_clocks")) return dpi_case.tready_low_clocks;
   if (!strcmp(key, "target3")) return dpi_case.target3;

@@ -377,6 +377,22 @@ package cfec_tb_pkg;
       end
     endfunction
 
+    // Blocks held through a resynchronization that left unflagged later than
+    // the limit, with the largest such latency
+    function int held_unflagged(longint limit, output longint worst);
+      int count;
+      count = 0;
+      worst = -1;
+      foreach (latencies[i]) begin
+        if (held_by_resync(latencies[i]) && latencies[i].latency > limit &&
+            cfec_dpi_block_reasons(latencies[i].index, latencies[i].block) == 0) begin
+          count++;
+          if (latencies[i].latency > worst) worst = latencies[i].latency;
+        end
+      end
+      return count;
+    endfunction
+
     function void process();
       while (queue.size() > 0) begin
         if (!step(queue[0])) break;

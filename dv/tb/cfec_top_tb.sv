@@ -30,6 +30,7 @@ module cfec_top_tb;
   localparam logic [11:0] ADDR_OUT_DROPPED_BEATS = 12'h168;
   localparam logic [11:0] ADDR_FRAMES_OUT = 12'h170;
   localparam logic [31:0] CTRL_APPLY = 32'h1;
+  localparam logic [31:0] CTRL_RESYNC = 32'h2;
   localparam logic [31:0] CTRL_SNAPSHOT = 32'h4;
   localparam logic [31:0] STATUS_APPLY_PENDING = 32'h1;
 
@@ -383,6 +384,22 @@ module cfec_top_tb;
     done = 1'b1;
   endtask
 
+  // SOFTWARE RESYNCHRONIZATION
+  // The request goes out in the middle of the frame before the one named by
+  // the case, for the same reason as the apply.
+  task automatic resync_when_due(inout bit done);
+    int     frame;
+    longint boundary;
+    frame = int'(cfec_dpi_case("resync_frame"));
+    boundary = cfec_dpi_next_boundary();
+    if (done || frame < 0 || boundary < 0 || cfec_dpi_next_frame() != frame) return;
+    if (boundary - cfec_dpi_valid_clock() > longint'(frame_clocks) / 2) return;
+    apb_write(ADDR_CTRL, CTRL_RESYNC);
+    cfec_dpi_resync();
+    $display("%t CTRL.RESYNC before frame %0d", $time, frame);
+    done = 1'b1;
+  endtask
+
   // STATUS
   task automatic check_status();
     logic [31:0] status;
@@ -491,6 +508,8 @@ module cfec_top_tb;
     longint held_latency;
     int steady_blocks;
     int held_blocks;
+    longint held_miss_latency;
+    int held_misses;
 
     // Blocks held in the window through a resynchronization are shown only
     scoreboard.split_latency(steady_latency, steady_blocks, held_latency, held_blocks);
@@ -504,12 +523,24 @@ module cfec_top_tb;
                held_latency, held_blocks);
     end
 
+    // A held block past the limit must leave flagged
+    held_misses = scoreboard.held_unflagged(longint'(LATENCY_LIMIT), held_miss_latency);
+    if (held_misses > 0) begin
+      $display("target1 %0d held blocks left unflagged past %0d clocks, the latest after %0d",
+               held_misses, LATENCY_LIMIT, held_miss_latency);
+    end
+
     // The limit is the product's, so it is checked at full size only
     if (N == 128 && backpressure_percent == 0 && tready_low_clock < 0) begin
       if (steady_blocks == 0) begin
         fail("no block was followed by seven blocks without a resynchronization");
       end else if (steady_latency > longint'(LATENCY_LIMIT)) begin
         fail($sformatf("latency %0d clocks is over %0d", steady_latency, LATENCY_LIMIT));
+      end
+      if (held_misses > 0) begin
+        fail($sformatf(
+             "%0d unflagged blocks held through a resynchronization are over %0d clocks",
+             held_misses, LATENCY_LIMIT));
       end
     end
 
@@ -580,6 +611,7 @@ module cfec_top_tb;
     longint datapath_reset_clock;
     longint interface_reset_clock;
     bit applied;
+    bit resynced;
 
     scoreboard        = new();
     errors            = 0;
@@ -608,6 +640,7 @@ module cfec_top_tb;
     activity_decodes  = 0;
     activity_flips    = 0;
     applied           = 1'b0;
+    resynced          = 1'b0;
     counters_read     = 1'b0;
     tready_low_clock  = -1;
     tready_low_clocks = 0;
@@ -651,10 +684,12 @@ module cfec_top_tb;
         interface_reset();
       end else begin
         apply_when_due(applied);
+        resync_when_due(resynced);
         @(posedge clk);
       end
     end
     if (cfec_dpi_case("apply_frame") >= 0 && !applied) fail("the apply of the case never went out");
+    if (cfec_dpi_case("resync_frame") >= 0 && !resynced) fail("the resync of the case never went out");
 
     // Status and counters, with the input held and the sink running free
     backpressure_percent = 0;
