@@ -42,6 +42,7 @@ typedef struct cfec_case {
   /* Impairments, disabled with -1 */
   int dead_port;
   long dead_clock;
+  long dead_clocks;            /* length of the outage, 0 for a core that stays dead */
   int slip_port;
   long slip_clock;
   int slip_symbols;            /* positive drops symbols, negative repeats */
@@ -63,6 +64,7 @@ typedef struct cfec_case {
   int apply_frame;             /* CFG_MODE write and apply before the read side takes this frame */
   int apply_mode;
   int return_apply_frame;      /* the case's own CFG_MODE again before this frame */
+  int resync_frame;            /* CTRL.RESYNC before the read side takes this frame */
   long tready_low_clock;
   long tready_low_clocks;
   int target3;                 /* measure and check the activity target */
