@@ -30,6 +30,12 @@ rtl/decoder/cfec_window_xbar.sv
 rtl/decoder/cfec_window.sv
 rtl/decoder/cfec_synd_store.sv
 rtl/decoder/cfec_sched.sv
+rtl/decoder/cfec_arbiter_flip_decode.sv
+rtl/decoder/cfec_arbiter_budget_lane.sv
+rtl/decoder/cfec_arbiter_prefix_count.sv
+rtl/decoder/cfec_arbiter_budget.sv
+rtl/decoder/cfec_arbiter_commit_ports.sv
+rtl/decoder/cfec_arbiter_popcount.sv
 rtl/decoder/cfec_commit_arbiter.sv
 rtl/decoder/cfec_decoder.sv
 rtl/output/cfec_deframer.sv

@@ -14,8 +14,6 @@ module cfec_commit_arbiter
 );
 
   localparam int PARTS = 2;
-  localparam int GROUP_LANES = (ENGINE_LANES < 4) ? ENGINE_LANES : 4;
-  localparam int LANE_GROUPS = ENGINE_LANES / GROUP_LANES;
   localparam int COUNT_W = $clog2(COMMIT_BUDGET + 1);
   localparam int CONTEXT_STAGES = DECODE_DEPTH;
 
@@ -47,10 +45,6 @@ module cfec_commit_arbiter
   typedef decode_t [BANKS-1:0][ENGINE_LANES-1:0] decode_array_t;
   typedef logic [BANKS-1:0][ENGINE_LANES-1:0] lane_mask_t;
   typedef logic [BANKS-1:0][ENGINE_LANES-1:0][ENGINE_LANES-1:0] lane_matrix_t;
-
-  function automatic int entry_of(input logic [2:0] tile, input int lane_index);
-    return int'(tile) * ENGINE_LANES + lane_index;
-  endfunction
 
   function automatic count_t part_need(input flip_t [1:0] flip, input logic row_part);
     count_t need;
@@ -124,14 +118,6 @@ module cfec_commit_arbiter
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      engine_decodes <= '0;
-    end else begin
-      engine_decodes <= issue.advance ? $bits(engine_decodes)'($countones(arriving_decoded)) : '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
       for (int bank = 0; bank < BANKS; bank++) begin
         for (int lane = 0; lane < ENGINE_LANES; lane++) begin
           checking[bank][lane].valid <= 1'b0;
@@ -150,7 +136,7 @@ module cfec_commit_arbiter
   lane_mask_t   early_stale;
   lane_matrix_t row_hits;  // [bank][source lane][lane]
   lane_matrix_t column_hits;
-  lane_matrix_t same_slot_conflicts;  // [bank b][lane of b][lane of b+1]
+  logic         [BANKS-2:0][ENGINE_LANES-1:0][ENGINE_LANES-1:0] same_slot_conflicts;  // [bank b][lane of b][lane of b+1]
   logic         check_after_shift;
 
   assign check_after_shift = check_context.slot_index == '0;
@@ -163,68 +149,107 @@ module cfec_commit_arbiter
     end
   end
 
-  always_comb begin
-    early_stale = commit.lookup_touched;
-    row_hits = '0;
-    column_hits = '0;
-    same_slot_conflicts = '0;
+  assign early_stale = commit.lookup_touched;
 
-    for (int bank = 0; bank < BANKS; bank++) begin
-      int row_source;
-      int column_source;
-      row_source = bank - 1 + int'(check_after_shift);
-      column_source = bank + 1 + int'(check_after_shift);
+  // Flip positions to lanes of the checked tile. Bank b meets the row part
+  // of bank b-1 or b and the column part of bank b+1 or b+2, and its
+  // neighbour above in the same slot.
+  typedef logic [ENGINE_LANES-1:0][ENGINE_LANES-1:0] bank_matrix_t;
 
-      for (int source_lane = 0; source_lane < ENGINE_LANES; source_lane++) begin
-        for (int lane = 0; lane < ENGINE_LANES; lane++) begin
-          for (int index = 0; index < 2; index++) begin
-            if (row_source >= 0) begin
-              if (selecting[row_source][source_lane].flip[index].valid
-                  && selecting[row_source][source_lane].flip[index].row_part
-                  && int'(selecting[row_source][source_lane].flip[index].offset)
-                  == entry_of(
-                      check_context.tile, lane
-                  )) begin
-                row_hits[bank][source_lane][lane] = 1'b1;
-              end
-            end
-            if (column_source < BANKS) begin
-              if (selecting[column_source][source_lane].flip[index].valid
-                  && !selecting[column_source][source_lane].flip[index].row_part
-                  && int'(selecting[column_source][source_lane].flip[index].offset)
-                  == entry_of(
-                      check_context.tile, lane
-                  )) begin
-                column_hits[bank][source_lane][lane] = 1'b1;
-              end
-            end
-          end
-        end
+  bank_matrix_t [BANKS-2:0] checking_row_lanes;  // [bank][lane][lane hit]
+  bank_matrix_t [BANKS-1:1] checking_column_lanes;
+  bank_matrix_t [BANKS-1:0] selecting_row_lanes;
+  bank_matrix_t [BANKS-1:1] selecting_column_lanes;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_decode_bank
+    for (genvar lane = 0; lane < ENGINE_LANES; lane++) begin : g_decode_lane
+      logic [1:0] checking_valid;
+      logic [1:0] checking_row_part;
+      row_t [1:0] checking_offset;
+      logic [1:0] selecting_valid;
+      logic [1:0] selecting_row_part;
+      row_t [1:0] selecting_offset;
+
+      for (genvar index = 0; index < 2; index++) begin : g_flip
+        assign checking_valid[index] = checking[bank][lane].flip[index].valid;
+        assign checking_row_part[index] = checking[bank][lane].flip[index].row_part;
+        assign checking_offset[index] = checking[bank][lane].flip[index].offset;
+        assign selecting_valid[index] = selecting[bank][lane].flip[index].valid;
+        assign selecting_row_part[index] = selecting[bank][lane].flip[index].row_part;
+        assign selecting_offset[index] = selecting[bank][lane].flip[index].offset;
       end
+
+      if (bank < BANKS - 1) begin : g_checking_row
+        cfec_arbiter_flip_decode #(
+            .ROW_PART(1'b1)
+        ) u_decode (
+            .flip_valid   (checking_valid),
+            .flip_row_part(checking_row_part),
+            .flip_offset  (checking_offset),
+            .tile         (check_context.tile),
+            .lanes        (checking_row_lanes[bank][lane])
+        );
+      end
+
+      if (bank > 0) begin : g_checking_column
+        cfec_arbiter_flip_decode #(
+            .ROW_PART(1'b0)
+        ) u_decode (
+            .flip_valid   (checking_valid),
+            .flip_row_part(checking_row_part),
+            .flip_offset  (checking_offset),
+            .tile         (check_context.tile),
+            .lanes        (checking_column_lanes[bank][lane])
+        );
+
+        cfec_arbiter_flip_decode #(
+            .ROW_PART(1'b0)
+        ) u_selecting_column (
+            .flip_valid   (selecting_valid),
+            .flip_row_part(selecting_row_part),
+            .flip_offset  (selecting_offset),
+            .tile         (check_context.tile),
+            .lanes        (selecting_column_lanes[bank][lane])
+        );
+      end
+
+      cfec_arbiter_flip_decode #(
+          .ROW_PART(1'b1)
+      ) u_selecting_row (
+          .flip_valid   (selecting_valid),
+          .flip_row_part(selecting_row_part),
+          .flip_offset  (selecting_offset),
+          .tile         (check_context.tile),
+          .lanes        (selecting_row_lanes[bank][lane])
+      );
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_hits
+    if (bank == 0) begin : g_row_first
+      assign row_hits[bank] = check_after_shift ? selecting_row_lanes[bank] : '0;
+    end else begin : g_row
+      assign row_hits[bank] = check_after_shift ? selecting_row_lanes[bank]
+          : selecting_row_lanes[bank-1];
     end
 
-    // Bank b and b+1 share only the diagonal tile of W(b+1)
+    if (bank + 2 < BANKS) begin : g_column
+      assign column_hits[bank] = check_after_shift ? selecting_column_lanes[bank+2]
+          : selecting_column_lanes[bank+1];
+    end else if (bank + 1 < BANKS) begin : g_column_next
+      assign column_hits[bank] = check_after_shift ? '0 : selecting_column_lanes[bank+1];
+    end else begin : g_column_last
+      assign column_hits[bank] = '0;
+    end
+  end
+
+  // Bank b and b+1 share only the diagonal tile of W(b+1)
+  always_comb begin
     for (int bank = 0; bank < BANKS - 1; bank++) begin
       for (int lower = 0; lower < ENGINE_LANES; lower++) begin
         for (int upper = 0; upper < ENGINE_LANES; upper++) begin
-          for (int index = 0; index < 2; index++) begin
-            if (checking[bank][lower].flip[index].valid
-                && checking[bank][lower].flip[index].row_part
-                && int'(checking[bank][lower].flip[index].offset)
-                == entry_of(
-                    check_context.tile, upper
-                )) begin
-              same_slot_conflicts[bank][lower][upper] = 1'b1;
-            end
-            if (checking[bank+1][upper].flip[index].valid
-                && !checking[bank+1][upper].flip[index].row_part
-                && int'(checking[bank+1][upper].flip[index].offset)
-                == entry_of(
-                    check_context.tile, lower
-                )) begin
-              same_slot_conflicts[bank][lower][upper] = 1'b1;
-            end
-          end
+          same_slot_conflicts[bank][lower][upper] = checking_row_lanes[bank][lower][upper]
+              || checking_column_lanes[bank+1][upper][lower];
         end
       end
     end
@@ -233,7 +258,7 @@ module cfec_commit_arbiter
   lane_mask_t   select_early_stale;
   lane_matrix_t select_row_hits;
   lane_matrix_t select_column_hits;
-  lane_matrix_t select_conflicts;
+  logic [BANKS-2:0][ENGINE_LANES-1:0][ENGINE_LANES-1:0] select_conflicts;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -255,6 +280,8 @@ module cfec_commit_arbiter
   count_t [BANKS-1:0][ENGINE_LANES-1:0] row_needs;
   count_t [BANKS-1:0][ENGINE_LANES-1:0] column_needs;
   lane_mask_t committed;  // decodes of the commit register, read one slot earlier
+  lane_mask_t row_committed;  // committed decodes of the bank that the row hits came from
+  lane_mask_t column_committed;
   lane_mask_t late_stale;
   lane_mask_t eligible;
   lane_mask_t admitted;  // after rules 1 and 2
@@ -264,85 +291,73 @@ module cfec_commit_arbiter
 
   assign select_after_shift = select_context.slot_index == '0;
 
-  always_comb begin
-    for (int bank = 0; bank < BANKS; bank++) begin
-      int row_source;
-      int column_source;
-      row_source = bank - 1 + int'(select_after_shift);
-      column_source = bank + 1 + int'(select_after_shift);
-      for (int lane = 0; lane < ENGINE_LANES; lane++) begin
-        late_stale[bank][lane] = 1'b0;
-        for (int source_lane = 0; source_lane < ENGINE_LANES; source_lane++) begin
-          if (row_source >= 0 && committed[row_source][source_lane]
-              && select_row_hits[bank][source_lane][lane]) begin
-            late_stale[bank][lane] = 1'b1;
-          end
-          if (column_source < BANKS && committed[column_source][source_lane]
-              && select_column_hits[bank][source_lane][lane]) begin
-            late_stale[bank][lane] = 1'b1;
-          end
-        end
-        row_needs[bank][lane] = part_need(selecting[bank][lane].flip, 1'b1);
-        column_needs[bank][lane] = part_need(selecting[bank][lane].flip, 1'b0);
-        eligible[bank][lane] = selecting[bank][lane].valid && !select_early_stale[bank][lane]
-            && !late_stale[bank][lane];
-      end
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_sources
+    if (bank == 0) begin : g_row_first
+      assign row_committed[bank] = select_after_shift ? committed[bank] : '0;
+    end else begin : g_row
+      assign row_committed[bank] = select_after_shift ? committed[bank] : committed[bank-1];
+    end
+
+    if (bank + 2 < BANKS) begin : g_column
+      assign column_committed[bank] = select_after_shift ? committed[bank+2] : committed[bank+1];
+    end else if (bank + 1 < BANKS) begin : g_column_next
+      assign column_committed[bank] = select_after_shift ? '0 : committed[bank+1];
+    end else begin : g_column_last
+      assign column_committed[bank] = '0;
     end
   end
 
-  // Budget in lane order. Groups of lanes after the first are worked out for
-  // every starting budget in parallel and picked by the budget left by the
-  // groups before, which keeps the scan within one clock.
-  always_comb begin
-    admitted = '0;
-    budget_before = '0;
-    for (int bank = 0; bank < BANKS; bank++) begin
-      budget_t carry;
-      carry = '0;
-      for (int group = 0; group < LANE_GROUPS; group++) begin
-        budget_t group_out;
-        group_out = '0;
-        for (int row_start = 0; row_start <= COMMIT_BUDGET; row_start++) begin
-          for (int column_start = 0; column_start <= COMMIT_BUDGET; column_start++) begin
-            budget_t state;
-            logic pick;
-            state.row = count_t'(row_start);
-            state.column = count_t'(column_start);
-            pick = carry == state;
-            for (int member = 0; member < GROUP_LANES; member++) begin
-              int   lane;
-              int   row_total;
-              int   column_total;
-              logic fits;
-              lane = group * GROUP_LANES + member;
-              row_total = int'(state.row) + int'(row_needs[bank][lane]);
-              column_total = int'(state.column) + int'(column_needs[bank][lane]);
-              fits = eligible[bank][lane] && row_total <= COMMIT_BUDGET
-                  && column_total <= COMMIT_BUDGET;
-              budget_before[bank][lane] |= pick ? state : '0;
-              admitted[bank][lane] |= pick && fits;
-              if (fits) begin
-                state.row = count_t'(row_total);
-                state.column = count_t'(column_total);
-              end
-            end
-            group_out |= pick ? state : '0;
-          end
-        end
-        carry = group_out;
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_select_bank
+    for (genvar lane = 0; lane < ENGINE_LANES; lane++) begin : g_select_lane
+      logic [ENGINE_LANES-1:0] row_sources;  // source lanes whose commit hits this lane
+      logic [ENGINE_LANES-1:0] column_sources;
+
+      for (genvar source_lane = 0; source_lane < ENGINE_LANES; source_lane++) begin : g_source
+        assign row_sources[source_lane] = select_row_hits[bank][source_lane][lane];
+        assign column_sources[source_lane] = select_column_hits[bank][source_lane][lane];
       end
+
+      assign late_stale[bank][lane] = |(row_committed[bank] & row_sources)
+          || |(column_committed[bank] & column_sources);
+      assign row_needs[bank][lane] = part_need(selecting[bank][lane].flip, 1'b1);
+      assign column_needs[bank][lane] = part_need(selecting[bank][lane].flip, 1'b0);
+      assign eligible[bank][lane] = selecting[bank][lane].valid
+          && !select_early_stale[bank][lane] && !late_stale[bank][lane];
     end
   end
 
-  always_comb begin
-    granted = admitted;
-    for (int bank = 0; bank < BANKS - 1; bank++) begin
-      for (int upper = 0; upper < ENGINE_LANES; upper++) begin
-        for (int lower = 0; lower < ENGINE_LANES; lower++) begin
-          if (admitted[bank][lower] && select_conflicts[bank][lower][upper]) begin
-            granted[bank+1][upper] = 1'b0;
-          end
+  // Budget in lane order
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_budget
+    count_t [ENGINE_LANES-1:0] row_before;
+    count_t [ENGINE_LANES-1:0] column_before;
+
+    cfec_arbiter_budget u_budget (
+        .eligible     (eligible[bank]),
+        .row_needs    (row_needs[bank]),
+        .column_needs (column_needs[bank]),
+        .admitted     (admitted[bank]),
+        .row_before   (row_before),
+        .column_before(column_before)
+    );
+
+    for (genvar lane = 0; lane < ENGINE_LANES; lane++) begin : g_lane
+      assign budget_before[bank][lane] = '{row: row_before[lane], column: column_before[lane]};
+    end
+  end
+
+  // Same-slot rule against the admitted decodes of the bank below
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_grant_bank
+    for (genvar upper = 0; upper < ENGINE_LANES; upper++) begin : g_grant_lane
+      if (bank == 0) begin : g_bottom
+        assign granted[bank][upper] = admitted[bank][upper];
+      end else begin : g_above
+        logic [ENGINE_LANES-1:0] conflicts;
+
+        for (genvar lower = 0; lower < ENGINE_LANES; lower++) begin : g_lower
+          assign conflicts[lower] = select_conflicts[bank-1][lower][upper];
         end
+
+        assign granted[bank][upper] = admitted[bank][upper] && !(|(admitted[bank-1] & conflicts));
       end
     end
   end
@@ -379,88 +394,113 @@ module cfec_commit_arbiter
   end
 
   // COMMIT PORTS
-  // Flip j of a part of a bank goes to port j of that part, counting from the
-  // budget the lanes before it used.
   lane_mask_t applying;
 
   assign applying = pending ? committed : '0;
 
-  always_comb begin
-    flips.valid = '0;
-    flips.slot = '0;
-    flips.row = '0;
-    flips.column = '0;
-    commit.cross_valid = '0;
-    commit.cross_entry = '0;
-    commit.cross_syndrome = '0;
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_port_bank
+    logic [ENGINE_LANES-1:0][1:0] flip_valid;
+    logic [ENGINE_LANES-1:0][1:0] flip_row_part;
+    row_t [ENGINE_LANES-1:0][1:0] flip_offset;
 
-    for (int bank = 0; bank < BANKS; bank++) begin
-      for (int part = 0; part < PARTS; part++) begin
-        logic   row_part;
-        store_t cross_store;
-        slot_t  flip_slot;
-        row_part = part == FLIP_ROW_PART;
-        cross_store = row_part ? store_t'(int'(commit_base) + bank + 1)
-            : store_t'(int'(commit_base) + bank + STORES - 1);
-        flip_slot = row_part ? slot_t'(int'(commit_base) + bank)
-            : slot_t'(int'(commit_base) + bank + SLOTS - 1);
+    for (genvar lane = 0; lane < ENGINE_LANES; lane++) begin : g_lane
+      for (genvar index = 0; index < 2; index++) begin : g_flip
+        assign flip_valid[lane][index] = commit_decodes[bank][lane].flip[index].valid;
+        assign flip_row_part[lane][index] = commit_decodes[bank][lane].flip[index].row_part;
+        assign flip_offset[lane][index] = commit_decodes[bank][lane].flip[index].offset;
+      end
+    end
 
-        for (int index = 0; index < COMMIT_BUDGET; index++) begin
-          commit.cross_store[flip_port(bank, part, index)] = cross_store;
-          flips.slot[flip_port(bank, part, index)] = flip_slot;
-        end
+    for (genvar part = 0; part < PARTS; part++) begin : g_part
+      localparam int FIRST = flip_port(bank, part, 0);
+      localparam logic ROW_PART = part == FLIP_ROW_PART;
 
-        for (int lane = 0; lane < ENGINE_LANES; lane++) begin
-          int entry;
-          int port_index;
-          entry = entry_of(commit_tile, lane);
-          port_index = row_part ? int'(commit_budget_before[bank][lane].row)
-              : int'(commit_budget_before[bank][lane].column);
-          for (int index = 0; index < 2; index++) begin
-            flip_t flip;
-            int port;
-            flip = commit_decodes[bank][lane].flip[index];
-            port = flip_port(bank, part, port_index);
-            if (applying[bank][lane] && flip.valid && flip.row_part == row_part) begin
-              flips.valid[port] = 1'b1;
-              flips.row[port] = row_part ? row_t'(entry) : flip.offset;
-              flips.column[port] = row_part ? flip.offset : row_t'(entry);
-              // W(b) of bank 0 has no pair below it in the window
-              commit.cross_valid[port] = row_part || bank != 0;
-              commit.cross_entry[port] = flip.offset;
-              commit.cross_syndrome[port] = row_part ? POSITION_SYNDROMES[entry]
-                  : POSITION_SYNDROMES[N+entry];
-              port_index++;
-            end
-          end
-        end
+      count_t [ENGINE_LANES-1:0] first_port;
+      store_t cross_store;
+      slot_t flip_slot;
+
+      for (genvar lane = 0; lane < ENGINE_LANES; lane++) begin : g_first_port
+        assign first_port[lane] = ROW_PART ? commit_budget_before[bank][lane].row
+            : commit_budget_before[bank][lane].column;
+      end
+
+      cfec_arbiter_commit_ports #(
+          .BANK(bank),
+          .PART(part)
+      ) u_ports (
+          .applying      (applying[bank]),
+          .flip_valid    (flip_valid),
+          .flip_row_part (flip_row_part),
+          .flip_offset   (flip_offset),
+          .first_port    (first_port),
+          .tile          (commit_tile),
+          .port_valid    (flips.valid[FIRST+:COMMIT_BUDGET]),
+          .port_row      (flips.row[FIRST+:COMMIT_BUDGET]),
+          .port_column   (flips.column[FIRST+:COMMIT_BUDGET]),
+          .cross_valid   (commit.cross_valid[FIRST+:COMMIT_BUDGET]),
+          .cross_entry   (commit.cross_entry[FIRST+:COMMIT_BUDGET]),
+          .cross_syndrome(commit.cross_syndrome[FIRST+:COMMIT_BUDGET])
+      );
+
+      assign cross_store = ROW_PART ? store_t'(int'(commit_base) + bank + 1)
+          : store_t'(int'(commit_base) + bank + STORES - 1);
+      assign flip_slot = ROW_PART ? slot_t'(int'(commit_base) + bank)
+          : slot_t'(int'(commit_base) + bank + SLOTS - 1);
+
+      for (genvar index = 0; index < COMMIT_BUDGET; index++) begin : g_port
+        assign commit.cross_store[FIRST+index] = cross_store;
+        assign flips.slot[FIRST+index] = flip_slot;
       end
     end
   end
 
+  logic [ENGINE_LANES-1:0] w0_lanes;  // bank 0 lanes with a column-part flip
+
   always_comb begin
-    commit.own_tile = commit_tile;
-    commit.w0_flip  = 1'b0;
-    commit.w0_slot  = slot_t'(int'(commit_base) + SLOTS - 1);
+    for (int lane = 0; lane < ENGINE_LANES; lane++) begin
+      w0_lanes[lane] = part_need(commit_decodes[0][lane].flip, 1'b0) != '0;
+    end
+  end
+
+  assign commit.own_tile = commit_tile;
+  assign commit.own_valid = applying;
+  assign commit.w0_slot = slot_t'(int'(commit_base) + SLOTS - 1);
+  assign commit.w0_flip = |(applying[0] & w0_lanes);
+
+  always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
       commit.own_store[bank] = store_t'(int'(commit_base) + bank);
       for (int lane = 0; lane < ENGINE_LANES; lane++) begin
-        commit.own_valid[bank][lane] = applying[bank][lane];
         commit.own_syndrome[bank][lane] = commit_decodes[bank][lane].syndrome;
-      end
-    end
-    for (int lane = 0; lane < ENGINE_LANES; lane++) begin
-      if (applying[0][lane] && part_need(commit_decodes[0][lane].flip, 1'b0) != '0) begin
-        commit.w0_flip = 1'b1;
       end
     end
   end
 
+  // ACTIVITY
+  logic [$clog2(ENGINES+1)-1:0] arriving_count;
+  logic [$clog2(FLIP_PORTS+1)-1:0] flip_count;
+
+  cfec_arbiter_popcount #(
+      .COUNT(ENGINES)
+  ) u_decode_count (
+      .bits (arriving_decoded),
+      .total(arriving_count)
+  );
+
+  cfec_arbiter_popcount #(
+      .COUNT(FLIP_PORTS)
+  ) u_flip_count (
+      .bits (flips.valid),
+      .total(flip_count)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      engine_decodes <= '0;
       flip_writes <= '0;
     end else begin
-      flip_writes <= $bits(flip_writes)'($countones(flips.valid));
+      engine_decodes <= issue.advance ? arriving_count : '0;
+      flip_writes <= flip_count;
     end
   end
 
