@@ -38,6 +38,7 @@ rtl/decoder/cfec_arbiter_commit_ports.sv
 rtl/decoder/cfec_arbiter_popcount.sv
 rtl/decoder/cfec_commit_arbiter.sv
 rtl/decoder/cfec_decoder.sv
+rtl/output/cfec_deframer_shifter.sv
 rtl/output/cfec_deframer.sv
 rtl/output/cfec_output_stage.sv
 rtl/control/cfec_regs_counter.sv

@@ -203,7 +203,16 @@ module cfec_deframer
     assign payload[row*PAYLOAD_BITS+:PAYLOAD_BITS] = drain.bits[row][PAYLOAD_BITS-1:0];
   end
 
-  assign shifted = SPAN_W'(payload) << {current_fill, STEP_W'(0)};
+  cfec_deframer_shifter #(
+      .IN_W    (GROUP_BITS),
+      .OUT_W   (SPAN_W),
+      .STEP    (STEP),
+      .AMOUNT_W(UNITS_W)
+  ) u_shifter (
+      .data   (payload),
+      .amount (current_fill),
+      .shifted(shifted)
+  );
 
   logic              packed_valid;
   logic              packed_crosses;  // the group completes a beat

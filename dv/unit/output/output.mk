@@ -10,6 +10,7 @@ TEST_SV := rtl/cfec_pkg.sv \
 	rtl/if/cfec_axis_if.sv \
 	rtl/if/cfec_status_if.sv \
 	rtl/common/cfec_ram_1r1w.sv \
+	rtl/output/cfec_deframer_shifter.sv \
 	rtl/output/cfec_deframer.sv \
 	rtl/output/cfec_output_stage.sv \
 	rtl/checkers/cfec_ram_1r1w_checker.sv \
