@@ -48,8 +48,8 @@ module cfec_arbiter_budget
         localparam int START = row_start * LEVELS + column_start;
 
         if (row_start + column_start <= REACH) begin : g_start
-          count_t [GROUP_LANES:0] row_used;
-          count_t [GROUP_LANES:0] column_used;
+          count_t [  GROUP_LANES:0] row_used;
+          count_t [  GROUP_LANES:0] column_used;
           logic   [GROUP_LANES-1:0] fits;
 
           assign row_used[0] = count_t'(row_start);
@@ -119,7 +119,7 @@ module cfec_arbiter_budget
       .SUM_W(COUNT_W)
   ) u_row_prefix (
       .values(row_taken),
-      .below(row_before)
+      .below (row_before)
   );
 
   cfec_arbiter_prefix_count #(
@@ -127,7 +127,7 @@ module cfec_arbiter_budget
       .SUM_W(COUNT_W)
   ) u_column_prefix (
       .values(column_taken),
-      .below(column_before)
+      .below (column_before)
   );
 
 endmodule

@@ -6,22 +6,23 @@ module cfec_arbiter_commit_ports
     parameter  int PART    = FLIP_ROW_PART,
     localparam int COUNT_W = $clog2(COMMIT_BUDGET + 1)
 ) (
-    input  logic  [ ENGINE_LANES-1:0]              applying,
-    input  logic  [ ENGINE_LANES-1:0][        1:0] flip_valid,
-    input  logic  [ ENGINE_LANES-1:0][        1:0] flip_row_part,
-    input  row_t  [ ENGINE_LANES-1:0][        1:0] flip_offset,
-    input  logic  [ ENGINE_LANES-1:0][COUNT_W-1:0] first_port,     // flips of this part in lower lanes
-    input  logic  [              2:0]              tile,
-    output logic  [COMMIT_BUDGET-1:0]              port_valid,
-    output row_t  [COMMIT_BUDGET-1:0]              port_row,
-    output row_t  [COMMIT_BUDGET-1:0]              port_column,
-    output logic  [COMMIT_BUDGET-1:0]              cross_valid,
-    output row_t  [COMMIT_BUDGET-1:0]              cross_entry,
-    output synd_t [COMMIT_BUDGET-1:0]              cross_syndrome
+    input logic [ENGINE_LANES-1:0] applying,
+    input logic [ENGINE_LANES-1:0][1:0] flip_valid,
+    input logic [ENGINE_LANES-1:0][1:0] flip_row_part,
+    input row_t [ENGINE_LANES-1:0][1:0] flip_offset,
+    input logic [ENGINE_LANES-1:0][COUNT_W-1:0] first_port,  // flips of this part in lower lanes
+    input logic [2:0] tile,
+    output logic [COMMIT_BUDGET-1:0] port_valid,
+    output row_t [COMMIT_BUDGET-1:0] port_row,
+    output row_t [COMMIT_BUDGET-1:0] port_column,
+    output logic [COMMIT_BUDGET-1:0] cross_valid,
+    output row_t [COMMIT_BUDGET-1:0] cross_entry,
+    output synd_t [COMMIT_BUDGET-1:0] cross_syndrome
 );
 
   localparam logic ROW_PART = PART == FLIP_ROW_PART;
   localparam int FLIPS = 2 * ENGINE_LANES;
+  localparam int TABLE_BASE = ROW_PART ? 0 : N;  // column-part flips are bits of W(b)
 
   // FLIP DECODE
   // Flip j of a lane takes the port after the ports of the lanes below and of
@@ -39,7 +40,7 @@ module cfec_arbiter_commit_ports
     logic [COUNT_W-1:0] second_port;
 
     assign entry = row_t'({tile, (ROW_W - 3)'(lane)});
-    assign entry_syndrome = ROW_PART ? POSITION_SYNDROMES[entry] : POSITION_SYNDROMES[N+int'(entry)];
+    assign entry_syndrome = POSITION_SYNDROMES[TABLE_BASE+int'(entry)];
 
     for (genvar index = 0; index < 2; index++) begin : g_part
       assign in_part[index] = applying[lane] && flip_valid[lane][index]
@@ -72,7 +73,7 @@ module cfec_arbiter_commit_ports
       assign hot[flip] = port_hot[flip][port];
     end
 
-    assign port_valid[port] = |hot;
+    assign port_valid[port]  = |hot;
     // W(b) of bank 0 has no pair below it in the window
     assign cross_valid[port] = (ROW_PART || BANK != 0) && port_valid[port];
 

@@ -45,6 +45,7 @@ module cfec_commit_arbiter
   typedef decode_t [BANKS-1:0][ENGINE_LANES-1:0] decode_array_t;
   typedef logic [BANKS-1:0][ENGINE_LANES-1:0] lane_mask_t;
   typedef logic [BANKS-1:0][ENGINE_LANES-1:0][ENGINE_LANES-1:0] lane_matrix_t;
+  typedef logic [BANKS-2:0][ENGINE_LANES-1:0][ENGINE_LANES-1:0] pair_matrix_t;
 
   function automatic count_t part_need(input flip_t [1:0] flip, input logic row_part);
     count_t need;
@@ -133,11 +134,11 @@ module cfec_commit_arbiter
   // The commit of the read one slot earlier lands at the end of slot t+9, so
   // its hits are worked out here from its flips and applied once its final
   // drops are known. Across a shift every pair moves down one bank.
-  lane_mask_t   early_stale;
+  lane_mask_t early_stale;
   lane_matrix_t row_hits;  // [bank][source lane][lane]
   lane_matrix_t column_hits;
-  logic         [BANKS-2:0][ENGINE_LANES-1:0][ENGINE_LANES-1:0] same_slot_conflicts;  // [bank b][lane of b][lane of b+1]
-  logic         check_after_shift;
+  pair_matrix_t same_slot_conflicts;  // [bank b][lane of b][lane of b+1]
+  logic check_after_shift;
 
   assign check_after_shift = check_context.slot_index == '0;
 
@@ -258,7 +259,7 @@ module cfec_commit_arbiter
   lane_mask_t   select_early_stale;
   lane_matrix_t select_row_hits;
   lane_matrix_t select_column_hits;
-  logic [BANKS-2:0][ENGINE_LANES-1:0][ENGINE_LANES-1:0] select_conflicts;
+  pair_matrix_t select_conflicts;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -462,10 +463,10 @@ module cfec_commit_arbiter
     end
   end
 
-  assign commit.own_tile = commit_tile;
+  assign commit.own_tile  = commit_tile;
   assign commit.own_valid = applying;
-  assign commit.w0_slot = slot_t'(int'(commit_base) + SLOTS - 1);
-  assign commit.w0_flip = |(applying[0] & w0_lanes);
+  assign commit.w0_slot   = slot_t'(int'(commit_base) + SLOTS - 1);
+  assign commit.w0_flip   = |(applying[0] & w0_lanes);
 
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin

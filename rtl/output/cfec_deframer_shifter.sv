@@ -1,9 +1,9 @@
 // Logarithmic left shift of a row group's payload by whole steps.
 module cfec_deframer_shifter #(
-    parameter  int IN_W     = 888,
-    parameter  int OUT_W    = 1912,
-    parameter  int STEP     = 8,     // bits per unit of the shift amount
-    parameter  int AMOUNT_W = 7
+    parameter int IN_W     = 888,
+    parameter int OUT_W    = 1912,
+    parameter int STEP     = 8,     // bits per unit of the shift amount
+    parameter int AMOUNT_W = 7
 ) (
     input  logic [    IN_W-1:0] data,
     input  logic [AMOUNT_W-1:0] amount,
