@@ -30,8 +30,15 @@ rtl/decoder/cfec_window_xbar.sv
 rtl/decoder/cfec_window.sv
 rtl/decoder/cfec_synd_store.sv
 rtl/decoder/cfec_sched.sv
+rtl/decoder/cfec_arbiter_flip_decode.sv
+rtl/decoder/cfec_arbiter_budget_lane.sv
+rtl/decoder/cfec_arbiter_prefix_count.sv
+rtl/decoder/cfec_arbiter_budget.sv
+rtl/decoder/cfec_arbiter_commit_ports.sv
+rtl/decoder/cfec_arbiter_popcount.sv
 rtl/decoder/cfec_commit_arbiter.sv
 rtl/decoder/cfec_decoder.sv
+rtl/output/cfec_deframer_shifter.sv
 rtl/output/cfec_deframer.sv
 rtl/output/cfec_output_stage.sv
 rtl/control/cfec_regs_counter.sv
