@@ -28,6 +28,8 @@ rtl/front/cfec_aligner.sv
 rtl/decoder/cfec_window_slot.sv
 rtl/decoder/cfec_window_xbar.sv
 rtl/decoder/cfec_window.sv
+rtl/decoder/cfec_synd_store_entry.sv
+rtl/decoder/cfec_synd_store_slot.sv
 rtl/decoder/cfec_synd_store.sv
 rtl/decoder/cfec_sched.sv
 rtl/decoder/cfec_commit_arbiter.sv

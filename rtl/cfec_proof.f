@@ -22,5 +22,7 @@ rtl/common/cfec_clock_gate.sv
 rtl/decoder/cfec_window_slot.sv
 rtl/decoder/cfec_window_xbar.sv
 rtl/decoder/cfec_window.sv
+rtl/decoder/cfec_synd_store_entry.sv
+rtl/decoder/cfec_synd_store_slot.sv
 rtl/decoder/cfec_synd_store.sv
 rtl/decoder/cfec_proof_top.sv

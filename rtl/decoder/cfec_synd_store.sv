@@ -13,199 +13,151 @@ module cfec_synd_store
 );
 
   localparam int PARTS = 2;
+  localparam int GROUP_W = $clog2(WRITES_PER_BLOCK);
+
+  typedef logic [SYND_W-1:0][N-1:0] row_masks_t;
+
+  function automatic row_masks_t build_row_masks();
+    row_masks_t masks;
+    for (int bit_index = 0; bit_index < SYND_W; bit_index++) begin
+      for (int column = 0; column < N; column++) begin
+        masks[bit_index][column] = POSITION_SYNDROMES[N+column][bit_index];
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam row_masks_t ROW_MASKS = build_row_masks();
 
   synd_t [STORES-1:0][N-1:0] stores;
-  logic [1:0][STORES-1:0][N-1:0] touched;  // per parity of the read slot
 
   // FILL CONTRIBUTIONS
   // Hard bits of a row land at positions N and up of its own entry, and each
   // bit lands at the position of its row in the entry of its column.
-  synd_t [ROWS_PER_WRITE-1:0] row_syndromes;
-  synd_t [N-1:0] column_syndromes;
+  logic [ROWS_PER_WRITE-1:0][N-1:0] hard_bits;
   row_t [ROWS_PER_WRITE-1:0] fill_rows;
+  synd_t [ROWS_PER_WRITE-1:0] row_syndromes;
+  synd_t [ROWS_PER_WRITE-1:0] offset_syndromes;
+  synd_t [N-1:0] column_syndromes;
+  logic [WRITES_PER_BLOCK-1:0] fill_write;
 
   always_comb begin
     for (int offset = 0; offset < ROWS_PER_WRITE; offset++) begin
-      fill_rows[offset] = row_t'(int'(fill.write_index) * ROWS_PER_WRITE + offset);
-      row_syndromes[offset] = '0;
       for (int column = 0; column < N; column++) begin
-        if (fill.rows[offset][column][SOFT_W-1]) begin
-          row_syndromes[offset] ^= POSITION_SYNDROMES[N+column];
-        end
+        hard_bits[offset][column] = fill.rows[offset][column][SOFT_W-1];
       end
-    end
-
-    for (int column = 0; column < N; column++) begin
-      column_syndromes[column] = '0;
-      for (int offset = 0; offset < ROWS_PER_WRITE; offset++) begin
-        if (fill.rows[offset][column][SOFT_W-1]) begin
-          column_syndromes[column] ^= POSITION_SYNDROMES[fill_rows[offset]];
-        end
+      fill_rows[offset] = row_t'(int'(fill.write_index) * ROWS_PER_WRITE + offset);
+      offset_syndromes[offset] = POSITION_SYNDROMES[fill_rows[offset]];
+      for (int bit_index = 0; bit_index < SYND_W; bit_index++) begin
+        row_syndromes[offset][bit_index] = ^(hard_bits[offset] & ROW_MASKS[bit_index]);
       end
     end
   end
 
-  // COMMIT UPDATES
-  // Each part of each bank sends its crossing updates to one store, and no two
-  // banks send the same part to one store, so a store picks one group of ports
-  // per part before the per-entry compare.
-  synd_t [STORES-1:0][N-1:0] commit_update;
-  logic  [STORES-1:0][N-1:0] commit_hit;
+  for (genvar column = 0; column < N; column++) begin : g_column
+    synd_t [ROWS_PER_WRITE-1:0] terms;
+
+    for (genvar offset = 0; offset < ROWS_PER_WRITE; offset++) begin : g_offset
+      assign terms[offset] = hard_bits[offset][column] ? offset_syndromes[offset] : '0;
+    end
+
+    always_comb begin
+      for (int bit_index = 0; bit_index < SYND_W; bit_index++) begin
+        logic [ROWS_PER_WRITE-1:0] bits;
+        for (int offset = 0; offset < ROWS_PER_WRITE; offset++) begin
+          bits[offset] = terms[offset][bit_index];
+        end
+        column_syndromes[column][bit_index] = ^bits;
+      end
+    end
+  end
+
+  assign fill_write = WRITES_PER_BLOCK'(1) << fill.write_index[GROUP_W-1:0];
+
+  // STORE DECODE
+  logic [STORES-1:0][BANKS-1:0] own_select;
+  logic [STORES-1:0][PARTS-1:0][BANKS-1:0] cross_select;
+  logic [STORES-1:0][BANKS-1:0] bank_select;
+  logic [STORES-1:0] accumulate;
+  logic [STORES-1:0] lead;
+  logic [STORES-1:0] clear;
+  logic [STORES-1:0][1:0] read_clear;
 
   always_comb begin
     for (int store = 0; store < STORES; store++) begin
-      logic [ENGINE_LANES-1:0] own_valid;
-      synd_t [ENGINE_LANES-1:0] own_syndrome;
-      logic [PARTS-1:0][COMMIT_BUDGET-1:0] cross_valid;
-      row_t [PARTS-1:0][COMMIT_BUDGET-1:0] cross_entry;
-      synd_t [PARTS-1:0][COMMIT_BUDGET-1:0] cross_syndrome;
-
-      commit_update[store] = '0;
-      commit_hit[store] = '0;
-
-      // Own updates of the bank reading this store
-      own_valid = '0;
-      own_syndrome = '0;
+      logic store_read;
+      store_read = 1'b0;
       for (int bank = 0; bank < BANKS; bank++) begin
-        if (commit.own_store[bank] == store_t'(store)) begin
-          own_valid |= commit.own_valid[bank];
-          own_syndrome |= commit.own_syndrome[bank];
-        end
-      end
-
-      for (int lane = 0; lane < ENGINE_LANES; lane++) begin
-        int entry;
-        entry = int'(commit.own_tile) * ENGINE_LANES + lane;
-        if (own_valid[lane]) begin
-          commit_update[store][entry] ^= own_syndrome[lane];
-          commit_hit[store][entry] = 1'b1;
-        end
-      end
-
-      // Crossing updates of the one group per part aimed at this store
-      cross_valid = '0;
-      cross_entry = '0;
-      cross_syndrome = '0;
-      for (int bank = 0; bank < BANKS; bank++) begin
+        own_select[store][bank] = commit.own_store[bank] == store_t'(store);
         for (int part = 0; part < PARTS; part++) begin
-          if (commit.cross_store[flip_port(bank, part, 0)] == store_t'(store)) begin
-            for (int index = 0; index < COMMIT_BUDGET; index++) begin
-              cross_valid[part][index] |= commit.cross_valid[flip_port(bank, part, index)];
-              cross_entry[part][index] |= commit.cross_entry[flip_port(bank, part, index)];
-              cross_syndrome[part][index] |= commit.cross_syndrome[flip_port(bank, part, index)];
-            end
-          end
+          cross_select[store][part][bank] =
+              commit.cross_store[flip_port(bank, part, 0)] == store_t'(store);
         end
+        bank_select[store][bank] = issue.bank_store[bank] == store_t'(store);
+        store_read |= issue.advance && issue.bank_read[bank] && bank_select[store][bank];
       end
-
-      for (int entry = 0; entry < N; entry++) begin
-        for (int part = 0; part < PARTS; part++) begin
-          for (int index = 0; index < COMMIT_BUDGET; index++) begin
-            if (cross_valid[part][index] && cross_entry[part][index] == row_t'(entry)) begin
-              commit_update[store][entry] ^= cross_syndrome[part][index];
-              commit_hit[store][entry] = 1'b1;
-            end
-          end
-        end
-      end
+      accumulate[store] = fill.valid && control.accumulator_store == store_t'(store);
+      lead[store] = fill.valid && control.leading_store == store_t'(store);
+      clear[store] = control.clear && control.clear_store == store_t'(store);
+      read_clear[store][0] = store_read && !issue.slot_index[3];
+      read_clear[store][1] = store_read && issue.slot_index[3];
     end
   end
 
-  // STORE VIEW AND ZERO FLAGS
-  // Reads and zero flags leave out the fill. A store never takes fill rows
-  // while a bank reads it or the scheduler tests it.
-  synd_t [STORES-1:0][N-1:0] visible;
+  // TILE DECODE
+  logic [TILES-1:0] own_tile;
+  logic [TILES-1:0] read_tile;
 
-  always_comb begin
-    for (int store = 0; store < STORES; store++) begin
-      visible[store] = stores[store] ^ commit_update[store];
-      control.zero[store] = ~|visible[store];
-    end
+  assign own_tile  = TILES'(1) << commit.own_tile;
+  assign read_tile = TILES'(1) << issue.tile;
+
+  // STORES
+  synd_t [STORES-1:0][ENGINE_LANES-1:0] tile_syndromes;
+  logic [STORES-1:0][ENGINE_LANES-1:0] tile_touched;
+
+  for (genvar store = 0; store < STORES; store++) begin : g_store
+    cfec_synd_store_slot u_slot (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .own_select       (own_select[store]),
+        .bank_own_valid   (commit.own_valid),
+        .bank_own_syndrome(commit.own_syndrome),
+        .own_tile         (own_tile),
+        .cross_select     (cross_select[store]),
+        .cross_valid      (commit.cross_valid),
+        .cross_entry      (commit.cross_entry),
+        .cross_syndrome   (commit.cross_syndrome),
+        .accumulate       (accumulate[store]),
+        .lead             (lead[store]),
+        .fill_write       (fill_write),
+        .row_syndromes    (row_syndromes),
+        .column_syndromes (column_syndromes),
+        .clear            (clear[store]),
+        .read_tile        (read_tile),
+        .read_index       (issue.tile),
+        .read_clear       (read_clear[store]),
+        .lookup_index     (commit.lookup_tile),
+        .lookup_parity    (commit.lookup_parity),
+        .syndromes        (stores[store]),
+        .zero             (control.zero[store]),
+        .tile_syndromes   (tile_syndromes[store]),
+        .tile_touched     (tile_touched[store])
+    );
   end
 
-  // STORE UPDATE
-  always_ff @(posedge clk) begin
-    for (int store = 0; store < STORES; store++) begin
-      if (!rst_n) begin
-        stores[store] <= '0;
-      end else begin
-        for (int entry = 0; entry < N; entry++) begin
-          synd_t fill_update;
-          fill_update = '0;
-          if (fill.valid && control.accumulator_store == store_t'(store)) begin
-            fill_update ^= column_syndromes[entry];
-          end
-          for (int offset = 0; offset < ROWS_PER_WRITE; offset++) begin
-            if (fill.valid && control.leading_store == store_t'(store)
-                && fill_rows[offset] == row_t'(entry)) begin
-              fill_update ^= row_syndromes[offset];
-            end
-          end
+  // BANK SELECTS
+  synd_t [BANKS-1:0][ENGINE_LANES-1:0] bank_syndromes;
 
-          if (control.clear && control.clear_store == store_t'(store)) begin
-            stores[store][entry] <= '0;
-          end else begin
-            stores[store][entry] <= visible[store][entry] ^ fill_update;
-          end
-        end
-      end
-    end
-  end
-
-  // TOUCHED FLAGS
-  // A read clears the flag of its own parity, and an update that lands at the
-  // same edge does not count for that read, since the read already saw it.
-  // Updates set both parities, because two reads of an entry can be in flight.
-  logic [STORES-1:0] store_read;
-  logic [N-1:0] tile_entries;
-  logic [1:0][STORES-1:0][N-1:0] touched_clear;
-
-  always_comb begin
-    store_read = '0;
-    for (int bank = 0; bank < BANKS; bank++) begin
-      if (issue.advance && issue.bank_read[bank]) begin
-        store_read[issue.bank_store[bank]] = 1'b1;
-      end
-    end
-    for (int entry = 0; entry < N; entry++) begin
-      tile_entries[entry] = entry / ENGINE_LANES == int'(issue.tile);
-    end
-    for (int store = 0; store < STORES; store++) begin
-      touched_clear[0][store] = (store_read[store] && !issue.slot_index[3]) ? tile_entries : '0;
-      touched_clear[1][store] = (store_read[store] && issue.slot_index[3]) ? tile_entries : '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int parity = 0; parity < 2; parity++) begin
-      if (!rst_n) begin
-        touched[parity] <= '0;
-      end else begin
-        touched[parity] <= (touched[parity] | commit_hit) & ~touched_clear[parity];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int bank = 0; bank < BANKS; bank++) begin
-      for (int lane = 0; lane < ENGINE_LANES; lane++) begin
-        row_t entry;
-        entry = row_t'(int'(commit.lookup_tile) * ENGINE_LANES + lane);
-        commit.lookup_touched[bank][lane] =
-            touched[commit.lookup_parity][commit.lookup_store[bank]][entry]
-            || commit_hit[commit.lookup_store[bank]][entry];
-      end
-    end
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    assign bank_syndromes[bank] = tile_syndromes[issue.bank_store[bank]];
+    assign commit.lookup_touched[bank] = tile_touched[commit.lookup_store[bank]];
   end
 
   // READ REGISTERS
   always_ff @(posedge clk) begin
     for (int bank = 0; bank < BANKS; bank++) begin
       if (issue.advance && issue.bank_read[bank]) begin
-        for (int lane = 0; lane < ENGINE_LANES; lane++) begin
-          read_syndromes[bank][lane] <=
-              visible[issue.bank_store[bank]][int'(issue.tile)*ENGINE_LANES+lane];
-        end
+        read_syndromes[bank] <= bank_syndromes[bank];
       end
     end
   end

@@ -1,0 +1,152 @@
+// Syndromes and touched flags of one store, with its commit decode and tile views.
+module cfec_synd_store_slot
+  import cfec_pkg::*;
+#(
+    localparam int PARTS = 2,
+    localparam int CROSS_PORTS = BANKS * PARTS * COMMIT_BUDGET
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic  [BANKS-1:0]                   own_select,      // banks whose own store this is
+    input logic  [BANKS-1:0][ENGINE_LANES-1:0] bank_own_valid,
+    input synd_t [BANKS-1:0][ENGINE_LANES-1:0] bank_own_syndrome,
+    input logic  [TILES-1:0]                   own_tile,        // one-hot
+
+    input logic  [PARTS-1:0][      BANKS-1:0] cross_select,    // bank groups aimed at this store
+    input logic  [CROSS_PORTS-1:0]            cross_valid,
+    input row_t  [CROSS_PORTS-1:0]            cross_entry,
+    input synd_t [CROSS_PORTS-1:0]            cross_syndrome,
+
+    input logic                                 accumulate,        // takes the column contributions
+    input logic                                 lead,              // takes the row syndromes
+    input logic  [WRITES_PER_BLOCK-1:0]         fill_write,        // one-hot row group
+    input synd_t [  ROWS_PER_WRITE-1:0]         row_syndromes,
+    input synd_t [               N-1:0]         column_syndromes,
+    input logic                                 clear,
+
+    input logic [TILES-1:0] read_tile,     // one-hot
+    input logic [      2:0] read_index,
+    input logic [      1:0] read_clear,    // a bank reads this store, per parity
+    input logic [      2:0] lookup_index,
+    input logic             lookup_parity,
+
+    output synd_t [           N-1:0] syndromes,
+    output logic                     zero,
+    output synd_t [ENGINE_LANES-1:0] tile_syndromes,
+    output logic  [ENGINE_LANES-1:0] tile_touched
+);
+
+  // OWN UPDATES
+  logic [ENGINE_LANES-1:0] own_valid;
+  synd_t [ENGINE_LANES-1:0] own_syndrome;
+  logic [N-1:0] own_hits;
+
+  always_comb begin
+    own_valid = '0;
+    own_syndrome = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      own_valid |= own_select[bank] ? bank_own_valid[bank] : '0;
+      own_syndrome |= own_select[bank] ? bank_own_syndrome[bank] : '0;
+    end
+  end
+
+  always_comb begin
+    own_hits = '0;
+    for (int lane = 0; lane < ENGINE_LANES; lane++) begin
+      for (int tile = 0; tile < TILES; tile++) begin
+        row_t entry;
+        entry = row_t'(tile * ENGINE_LANES + lane);
+        if (own_valid[lane]) begin
+          own_hits[entry] = own_tile[tile];
+        end
+      end
+    end
+  end
+
+  // CROSSING UPDATES
+  // No two banks send the same part to one store, so each part takes one bank
+  // group by AND-OR before its entries are decoded.
+  logic [PARTS-1:0][COMMIT_BUDGET-1:0] port_valid;
+  row_t [PARTS-1:0][COMMIT_BUDGET-1:0] port_entry;
+  synd_t [PARTS-1:0][COMMIT_BUDGET-1:0] port_syndrome;
+  logic [PARTS*COMMIT_BUDGET-1:0][N-1:0] cross_hits;
+
+  always_comb begin
+    port_valid = '0;
+    port_entry = '0;
+    port_syndrome = '0;
+    for (int part = 0; part < PARTS; part++) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        for (int index = 0; index < COMMIT_BUDGET; index++) begin
+          if (cross_select[part][bank]) begin
+            port_valid[part][index] |= cross_valid[flip_port(bank, part, index)];
+            port_entry[part][index] |= cross_entry[flip_port(bank, part, index)];
+            port_syndrome[part][index] |= cross_syndrome[flip_port(bank, part, index)];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int part = 0; part < PARTS; part++) begin
+      for (int index = 0; index < COMMIT_BUDGET; index++) begin
+        cross_hits[part*COMMIT_BUDGET+index] =
+            port_valid[part][index] ? N'(1) << port_entry[part][index] : '0;
+      end
+    end
+  end
+
+  // ENTRIES
+  synd_t [N-1:0] visible;
+  logic [N-1:0] lookup_flags;
+
+  for (genvar entry = 0; entry < N; entry++) begin : g_entry
+    localparam int TILE = entry / ENGINE_LANES;
+    localparam int LANE = entry % ENGINE_LANES;
+    localparam int GROUP = entry / ROWS_PER_WRITE;
+    localparam int OFFSET = entry % ROWS_PER_WRITE;
+
+    logic [PARTS*COMMIT_BUDGET-1:0] entry_cross_hits;
+    synd_t fill_syndrome;
+    logic hit;
+    logic [1:0] touched;
+
+    for (genvar port = 0; port < PARTS * COMMIT_BUDGET; port++) begin : g_port
+      assign entry_cross_hits[port] = cross_hits[port][entry];
+    end
+
+    assign fill_syndrome = (accumulate ? column_syndromes[entry] : '0)
+        ^ (lead && fill_write[GROUP] ? row_syndromes[OFFSET] : '0);
+
+    cfec_synd_store_entry u_entry (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .update_hits     ({entry_cross_hits, own_hits[entry]}),
+        .update_syndromes({port_syndrome, own_syndrome[LANE]}),
+        .fill_syndrome   (fill_syndrome),
+        .clear           (clear),
+        .touched_clear   (read_clear & {2{read_tile[TILE]}}),
+        .syndrome        (syndromes[entry]),
+        .visible         (visible[entry]),
+        .hit             (hit),
+        .touched         (touched)
+    );
+
+    assign lookup_flags[entry] = touched[lookup_parity] || hit;
+  end
+
+  // ZERO FLAG
+  assign zero = ~|visible;
+
+  // TILE VIEWS
+  synd_t [TILES-1:0][ENGINE_LANES-1:0] visible_tiles;
+  logic [TILES-1:0][ENGINE_LANES-1:0] lookup_tiles;
+
+  assign visible_tiles = visible;
+  assign lookup_tiles = lookup_flags;
+  assign tile_syndromes = visible_tiles[read_index];
+  assign tile_touched = lookup_tiles[lookup_index];
+
+endmodule
