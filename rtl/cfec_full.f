@@ -25,6 +25,8 @@ rtl/decoder/cfec_engine_bank.sv
 rtl/front/cfec_tracker.sv
 rtl/front/cfec_combiner.sv
 rtl/front/cfec_aligner.sv
+rtl/decoder/cfec_window_select.sv
+rtl/decoder/cfec_window_flip_row.sv
 rtl/decoder/cfec_window_slot.sv
 rtl/decoder/cfec_window_xbar.sv
 rtl/decoder/cfec_window.sv

@@ -188,9 +188,19 @@ module cfec_window
   assign read_group = control.drain_start ? '0 : drain_group;
   assign hold_read_address = {read_slot[0], read_group};
 
+  logic [SLOTS-1:0] read_slots;
+  logic [WRITES_PER_BLOCK-1:0] read_groups;
   logic [SLOTS-1:0][WRITES_PER_BLOCK-1:0] drain_select;
   logic flip_read;
   group_t flip_read_group;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_read_slot
+    assign read_slots[slot] = hold_read && read_slot == slot_t'(slot);
+  end
+
+  for (genvar group = 0; group < WRITES_PER_BLOCK; group++) begin : g_read_group
+    assign read_groups[group] = read_group == group_t'(group);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -199,8 +209,7 @@ module cfec_window
       flip_read_group <= '0;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        drain_select[slot] <= hold_read && read_slot == slot_t'(slot)
-            ? WRITES_PER_BLOCK'(1) << read_group : '0;
+        drain_select[slot] <= {WRITES_PER_BLOCK{read_slots[slot]}} & read_groups;
       end
       flip_read <= hold_read;
       flip_read_group <= read_group;
@@ -233,8 +242,14 @@ module cfec_window
 
   // LOOKUP SELECTS
   // Slot selects stay zero for slots that no bank reads, so their muxes do not
-  // toggle.
+  // toggle. All banks read the same tile, so a slot takes it from any bank
+  // that names the slot.
   lookup_request_t                        selected;
+  logic            [BANKS-1:0][SLOTS-1:0] newer_next;
+  logic            [BANKS-1:0][SLOTS-1:0] older_next;
+  logic            [SLOTS-1:0][BANKS-1:0] newer_banks;
+  logic            [SLOTS-1:0][BANKS-1:0] older_banks;
+  logic            [TILES-1:0]            tile_next;
   logic            [SLOTS-1:0][TILES-1:0] row_tile;
   logic            [SLOTS-1:0][TILES-1:0] column_tile;
   logic            [BANKS-1:0][SLOTS-1:0] newer_select;
@@ -242,6 +257,19 @@ module cfec_window
   logic            [BANKS-1:0]            rel_load;
 
   assign selected = request[REQUEST_STAGES-1];
+
+  for (genvar tile = 0; tile < TILES; tile++) begin : g_tile
+    assign tile_next[tile] = selected.tile == 3'(tile);
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_select_bank
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_select_slot
+      assign newer_next[bank][slot] = selected.read[bank] && selected.newer[bank] == slot_t'(slot);
+      assign older_next[bank][slot] = selected.read[bank] && selected.older[bank] == slot_t'(slot);
+      assign newer_banks[slot][bank] = newer_next[bank][slot];
+      assign older_banks[slot][bank] = older_next[bank][slot];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -251,16 +279,12 @@ module cfec_window
       older_select <= '0;
       rel_load <= '0;
     end else if (issue.advance) begin
-      row_tile <= '0;
-      column_tile <= '0;
-      for (int bank = 0; bank < BANKS; bank++) begin
-        newer_select[bank] <= selected.read[bank] ? SLOTS'(1) << selected.newer[bank] : '0;
-        older_select[bank] <= selected.read[bank] ? SLOTS'(1) << selected.older[bank] : '0;
-        if (selected.read[bank]) begin
-          row_tile[selected.newer[bank]] <= TILES'(1) << selected.tile;
-          column_tile[selected.older[bank]] <= TILES'(1) << selected.tile;
-        end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        row_tile[slot] <= {TILES{|newer_banks[slot]}} & tile_next;
+        column_tile[slot] <= {TILES{|older_banks[slot]}} & tile_next;
       end
+      newer_select <= newer_next;
+      older_select <= older_next;
       rel_load <= selected.read;
     end
   end
@@ -277,10 +301,14 @@ module cfec_window
   logic [SLOTS-1:0][ENGINE_LANES-1:0][N-1:0] slot_column_marks;
   logic [SLOTS-1:0][ROWS_PER_WRITE-1:0][N-1:0] slot_drain_flips;
 
+  logic [SLOTS-1:0] fill_slots;
+
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    assign fill_slots[slot] = fill_write && fill_slot == slot_t'(slot);
+
     cfec_window_slot u_slot (
         .clk               (clk),
-        .fill_write        (fill_write && fill_slot == slot_t'(slot)),
+        .fill_write        (fill_slots[slot]),
         .fill_group        (fill_group),
         .fill_marks        (fill_marks),
         .row_tile          (row_tile[slot]),

@@ -28,68 +28,85 @@ module cfec_window_slot
 );
 
   localparam int LANE_BITS = $clog2(ENGINE_LANES);
-  localparam int LANE_LAST = ENGINE_LANES - 1;
   localparam int OFFSET_BITS = $clog2(ROWS_PER_WRITE);
-  localparam row_t LANE_MASK = row_t'(LANE_LAST);
+  localparam row_t LANE_MASK = row_t'(ENGINE_LANES - 1);
 
   logic [N-1:0] marks[N];
   logic [N-1:0] flips[N];
 
-  // ROW-PART FLIPS BY LANE
-  // A row-part flip hits row tile*ENGINE_LANES + lane of the flip tile, so the
-  // ports are first merged per lane and then spread over the rows of that tile.
-  logic [ENGINE_LANES-1:0][N-1:0] row_lane_toggles;
+  // PORT DECODE
+  // Each flip port is decoded once into a lane one-hot, held per lane over the
+  // ports, and a position one-hot.
+  logic [ENGINE_LANES-1:0][COMMIT_BUDGET-1:0] row_flip_lanes;
+  logic [ENGINE_LANES-1:0][COMMIT_BUDGET-1:0] column_flip_lanes;
+  logic [COMMIT_BUDGET-1:0][N-1:0] row_flip_columns;
+  logic [COMMIT_BUDGET-1:0][N-1:0] column_flip_rows;
 
-  always_comb begin
-    row_lane_toggles = '0;
-    for (int port = 0; port < COMMIT_BUDGET; port++) begin
-      for (int lane = 0; lane < ENGINE_LANES; lane++) begin
-        if (row_flip_valid[port] && (row_flip_row[port] & LANE_MASK) == row_t'(lane)) begin
-          row_lane_toggles[lane] |= N'(1) << row_flip_column[port];
-        end
-      end
+  for (genvar port = 0; port < COMMIT_BUDGET; port++) begin : g_port
+    assign row_flip_columns[port] = N'(1) << row_flip_column[port];
+    assign column_flip_rows[port] = N'(1) << column_flip_row[port];
+
+    for (genvar lane = 0; lane < ENGINE_LANES; lane++) begin : g_lane
+      assign row_flip_lanes[lane][port] = row_flip_valid[port]
+          && (row_flip_row[port] & LANE_MASK) == row_t'(lane);
+      assign column_flip_lanes[lane][port] = column_flip_valid[port]
+          && (column_flip_column[port] & LANE_MASK) == row_t'(lane);
     end
   end
 
-  // COLUMN-PART FLIPS BY ROW
-  logic [N-1:0][ENGINE_LANES-1:0] column_lane_toggles;
+  // TOGGLES BY LANE
+  // A row-part flip hits row tile*ENGINE_LANES + lane of the flip tile and a
+  // column-part flip the same column of its row, so the ports are merged per
+  // lane here and spread over the tile in each flip row.
+  logic [ENGINE_LANES-1:0][N-1:0] row_lane_toggles;
+  logic [ENGINE_LANES-1:0][N-1:0] column_lane_toggles;
+  logic [N-1:0][ENGINE_LANES-1:0] row_column_toggles;
   logic [N-1:0] tile_columns;
 
-  always_comb begin
-    column_lane_toggles = '0;
-    for (int port = 0; port < COMMIT_BUDGET; port++) begin
-      for (int row = 0; row < N; row++) begin
-        if (column_flip_valid[port] && column_flip_row[port] == row_t'(row)) begin
-          column_lane_toggles[row] |= ENGINE_LANES'(1) << (column_flip_column[port] & LANE_MASK);
-        end
-      end
-    end
+  for (genvar lane = 0; lane < ENGINE_LANES; lane++) begin : g_toggle_lane
+    cfec_window_select #(
+        .WIDTH(N),
+        .TERMS(COMMIT_BUDGET)
+    ) u_row_toggles (
+        .select(row_flip_lanes[lane]),
+        .terms (row_flip_columns),
+        .result(row_lane_toggles[lane])
+    );
+
+    cfec_window_select #(
+        .WIDTH(N),
+        .TERMS(COMMIT_BUDGET)
+    ) u_column_toggles (
+        .select(column_flip_lanes[lane]),
+        .terms (column_flip_rows),
+        .result(column_lane_toggles[lane])
+    );
   end
-
-  always_comb begin
-    for (int tile = 0; tile < TILES; tile++) begin
-      tile_columns[tile*ENGINE_LANES+:ENGINE_LANES] = {ENGINE_LANES{flip_tile[tile]}};
-    end
-  end
-
-  // PLANES
-  logic [N-1:0] toggles[N];
-  logic [WRITES_PER_BLOCK-1:0] fill_groups;
-
-  assign fill_groups = fill_write ? WRITES_PER_BLOCK'(1) << fill_group : '0;
 
   always_comb begin
     for (int row = 0; row < N; row++) begin
-      toggles[row] = (flip_tile[row>>LANE_BITS] ? row_lane_toggles[row&LANE_LAST] : '0)
-          | ({TILES{column_lane_toggles[row]}} & tile_columns);
+      for (int lane = 0; lane < ENGINE_LANES; lane++) begin
+        row_column_toggles[row][lane] = column_lane_toggles[lane][row];
+      end
     end
   end
 
+  always_comb begin
+    for (int column = 0; column < N; column++) begin
+      tile_columns[column] = flip_tile[column>>LANE_BITS];
+    end
+  end
+
+  // MARKS
   // Marks change only at fill. Each row group has its own clock gate, which
   // saves a load mux on every mark flop.
+  logic [WRITES_PER_BLOCK-1:0] fill_groups;
+
   for (genvar group = 0; group < WRITES_PER_BLOCK; group++) begin : g_group
     logic group_clk;
     logic [ROWS_PER_WRITE-1:0][N-1:0] group_marks;
+
+    assign fill_groups[group] = fill_write && fill_group == GROUP_W'(group);
 
     cfec_clock_gate u_gate (
         .clk        (clk),
@@ -107,60 +124,76 @@ module cfec_window_slot
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int row = 0; row < N; row++) begin
-      if (fill_groups[row>>OFFSET_BITS]) begin
-        flips[row] <= '0;
-      end else begin
-        flips[row] <= flips[row] ^ toggles[row];
-      end
-    end
+  // FLIP ROWS
+  for (genvar row = 0; row < N; row++) begin : g_row
+    cfec_window_flip_row u_row (
+        .clk           (clk),
+        .clear         (fill_groups[row>>OFFSET_BITS]),
+        .row_toggles   (row_lane_toggles[row%ENGINE_LANES]),
+        .row_tile      (flip_tile[row>>LANE_BITS]),
+        .column_toggles(row_column_toggles[row]),
+        .tile_columns  (tile_columns),
+        .flips         (flips[row])
+    );
   end
 
   // LOOKUP SELECTS
+  // A row lookup takes row tile*ENGINE_LANES + lane, and a column lookup takes
+  // column tile*ENGINE_LANES + lane out of every row.
+  logic [ENGINE_LANES-1:0][TILES-1:0][N-1:0] row_terms;
+  logic [ENGINE_LANES-1:0][TILES-1:0][N-1:0] column_terms;
+
   always_comb begin
-    row_marks = '0;
     for (int lane = 0; lane < ENGINE_LANES; lane++) begin
       for (int tile = 0; tile < TILES; tile++) begin
-        if (row_tile[tile]) begin
-          row_marks[lane] |= marks[tile*ENGINE_LANES+lane];
+        row_terms[lane][tile] = marks[tile*ENGINE_LANES+lane];
+        for (int row = 0; row < N; row++) begin
+          column_terms[lane][tile][row] = marks[row][tile*ENGINE_LANES+lane];
         end
       end
     end
   end
 
-  // A column lookup takes the tile's lane bits out of every row
-  logic [N-1:0][ENGINE_LANES-1:0] column_tile_marks;
+  for (genvar lane = 0; lane < ENGINE_LANES; lane++) begin : g_lookup_lane
+    cfec_window_select #(
+        .WIDTH(N),
+        .TERMS(TILES)
+    ) u_row_lookup (
+        .select(row_tile),
+        .terms (row_terms[lane]),
+        .result(row_marks[lane])
+    );
 
-  always_comb begin
-    column_tile_marks = '0;
-    for (int row = 0; row < N; row++) begin
-      for (int tile = 0; tile < TILES; tile++) begin
-        if (column_tile[tile]) begin
-          column_tile_marks[row] |= marks[row][tile*ENGINE_LANES+:ENGINE_LANES];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int lane = 0; lane < ENGINE_LANES; lane++) begin
-      for (int row = 0; row < N; row++) begin
-        column_marks[lane][row] = column_tile_marks[row][lane];
-      end
-    end
+    cfec_window_select #(
+        .WIDTH(N),
+        .TERMS(TILES)
+    ) u_column_lookup (
+        .select(column_tile),
+        .terms (column_terms[lane]),
+        .result(column_marks[lane])
+    );
   end
 
   // DRAIN SELECT
+  logic [ROWS_PER_WRITE-1:0][WRITES_PER_BLOCK-1:0][N-1:0] drain_terms;
+
   always_comb begin
-    drain_flips = '0;
-    for (int group = 0; group < WRITES_PER_BLOCK; group++) begin
-      if (drain_group[group]) begin
-        for (int offset = 0; offset < ROWS_PER_WRITE; offset++) begin
-          drain_flips[offset] |= flips[group*ROWS_PER_WRITE+offset];
-        end
+    for (int offset = 0; offset < ROWS_PER_WRITE; offset++) begin
+      for (int group = 0; group < WRITES_PER_BLOCK; group++) begin
+        drain_terms[offset][group] = flips[group*ROWS_PER_WRITE+offset];
       end
     end
+  end
+
+  for (genvar offset = 0; offset < ROWS_PER_WRITE; offset++) begin : g_drain_offset
+    cfec_window_select #(
+        .WIDTH(N),
+        .TERMS(WRITES_PER_BLOCK)
+    ) u_drain (
+        .select(drain_group),
+        .terms (drain_terms[offset]),
+        .result(drain_flips[offset])
+    );
   end
 
 endmodule

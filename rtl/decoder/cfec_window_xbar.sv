@@ -26,86 +26,116 @@ module cfec_window_xbar
 );
 
   localparam int LANE_BITS = $clog2(ENGINE_LANES);
+  localparam int LOOKUP_BITS = ENGINE_LANES * N;
+  localparam int DRAIN_BITS = ROWS_PER_WRITE * N;
+
+  // PORT DECODE
+  // Each flip port is decoded once into a tile and a slot one-hot. The slot
+  // one-hots are held per slot over the ports.
+  logic [FLIP_PORTS-1:0] flip_valid;
+  logic [FLIP_PORTS-1:0][TILES-1:0] port_tiles;
+  logic [SLOTS-1:0][FLIP_PORTS-1:0] port_slots;
+
+  assign flip_valid = rst_n ? flips.valid : '0;
+
+  for (genvar port = 0; port < FLIP_PORTS; port++) begin : g_port
+    localparam int PART = (port / COMMIT_BUDGET) % 2;
+
+    row_t entry;
+
+    assign entry = PART == FLIP_ROW_PART ? flips.row[port] : flips.column[port];
+    assign port_tiles[port] = TILES'(1) << (entry >> LANE_BITS);
+
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_port_slot
+      assign port_slots[slot][port] = flip_valid[port] && flips.slot[port] == slot_t'(slot);
+    end
+  end
 
   // COMMIT TILE
   // Every flip of a clock comes from one read slot, so the tile is taken from
   // the entry coordinate of whichever ports are valid.
-  logic [FLIP_PORTS-1:0] flip_valid;
-
-  assign flip_valid = rst_n ? flips.valid : '0;
-
-  always_comb begin
-    flip_tile = '0;
-    for (int bank = 0; bank < BANKS; bank++) begin
-      for (int index = 0; index < COMMIT_BUDGET; index++) begin
-        int row_port;
-        int column_port;
-        row_port = flip_port(bank, FLIP_ROW_PART, index);
-        column_port = flip_port(bank, FLIP_COLUMN_PART, index);
-        if (flip_valid[row_port]) begin
-          flip_tile |= TILES'(1) << (flips.row[row_port] >> LANE_BITS);
-        end
-        if (flip_valid[column_port]) begin
-          flip_tile |= TILES'(1) << (flips.column[column_port] >> LANE_BITS);
-        end
-      end
-    end
-  end
+  cfec_window_select #(
+      .WIDTH(TILES),
+      .TERMS(FLIP_PORTS)
+  ) u_flip_tile (
+      .select(flip_valid),
+      .terms (port_tiles),
+      .result(flip_tile)
+  );
 
   // FLIPS BY SLOT
   // A slot is the newer block of at most one bank and the older block of at
   // most one bank, so each of its flip inputs merges one port per bank.
-  always_comb begin
-    row_flip_valid = '0;
-    row_flip_row = '0;
-    row_flip_column = '0;
-    column_flip_valid = '0;
-    column_flip_row = '0;
-    column_flip_column = '0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      for (int bank = 0; bank < BANKS; bank++) begin
-        for (int index = 0; index < COMMIT_BUDGET; index++) begin
-          int row_port;
-          int column_port;
-          row_port = flip_port(bank, FLIP_ROW_PART, index);
-          column_port = flip_port(bank, FLIP_COLUMN_PART, index);
-          if (flip_valid[row_port] && flips.slot[row_port] == slot_t'(slot)) begin
-            row_flip_valid[slot][index] = 1'b1;
-            row_flip_row[slot][index] |= flips.row[row_port];
-            row_flip_column[slot][index] |= flips.column[row_port];
-          end
-          if (flip_valid[column_port] && flips.slot[column_port] == slot_t'(slot)) begin
-            column_flip_valid[slot][index] = 1'b1;
-            column_flip_row[slot][index] |= flips.row[column_port];
-            column_flip_column[slot][index] |= flips.column[column_port];
-          end
-        end
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    for (genvar index = 0; index < COMMIT_BUDGET; index++) begin : g_index
+      logic [BANKS-1:0] row_hits;
+      logic [BANKS-1:0] column_hits;
+      row_t [BANKS-1:0][1:0] row_entries;
+      row_t [BANKS-1:0][1:0] column_entries;
+
+      for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+        localparam int ROW_PORT = flip_port(bank, FLIP_ROW_PART, index);
+        localparam int COLUMN_PORT = flip_port(bank, FLIP_COLUMN_PART, index);
+
+        assign row_hits[bank] = port_slots[slot][ROW_PORT];
+        assign column_hits[bank] = port_slots[slot][COLUMN_PORT];
+        assign row_entries[bank] = {flips.row[ROW_PORT], flips.column[ROW_PORT]};
+        assign column_entries[bank] = {flips.row[COLUMN_PORT], flips.column[COLUMN_PORT]};
       end
+
+      assign row_flip_valid[slot][index] = |row_hits;
+      assign column_flip_valid[slot][index] = |column_hits;
+
+      cfec_window_select #(
+          .WIDTH(2 * ROW_W),
+          .TERMS(BANKS)
+      ) u_row (
+          .select(row_hits),
+          .terms (row_entries),
+          .result({row_flip_row[slot][index], row_flip_column[slot][index]})
+      );
+
+      cfec_window_select #(
+          .WIDTH(2 * ROW_W),
+          .TERMS(BANKS)
+      ) u_column (
+          .select(column_hits),
+          .terms (column_entries),
+          .result({column_flip_row[slot][index], column_flip_column[slot][index]})
+      );
     end
   end
 
   // LOOKUPS BY BANK
-  always_comb begin
-    for (int bank = 0; bank < BANKS; bank++) begin
-      bank_row_marks[bank] = '0;
-      bank_column_marks[bank] = '0;
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        if (newer_select[bank][slot]) begin
-          bank_row_marks[bank] |= slot_row_marks[slot];
-        end
-        if (older_select[bank][slot]) begin
-          bank_column_marks[bank] |= slot_column_marks[slot];
-        end
-      end
-    end
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_lookup_bank
+    cfec_window_select #(
+        .WIDTH(LOOKUP_BITS),
+        .TERMS(SLOTS)
+    ) u_row_lookup (
+        .select(newer_select[bank]),
+        .terms (slot_row_marks),
+        .result(bank_row_marks[bank])
+    );
+
+    cfec_window_select #(
+        .WIDTH(LOOKUP_BITS),
+        .TERMS(SLOTS)
+    ) u_column_lookup (
+        .select(older_select[bank]),
+        .terms (slot_column_marks),
+        .result(bank_column_marks[bank])
+    );
   end
 
   // DRAIN
-  always_comb begin
-    drain_flips = '0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      drain_flips |= slot_drain_flips[slot];
-    end
-  end
+  // Only the draining slot has a drain group selected, so the slots are ORed
+  cfec_window_select #(
+      .WIDTH(DRAIN_BITS),
+      .TERMS(SLOTS)
+  ) u_drain (
+      .select('1),
+      .terms (slot_drain_flips),
+      .result(drain_flips)
+  );
 
 endmodule

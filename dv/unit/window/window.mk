@@ -9,6 +9,8 @@ TEST_SV := rtl/cfec_pkg.sv \
 	rtl/common/cfec_ram_1p.sv \
 	rtl/common/cfec_ram_1r1w.sv \
 	rtl/common/cfec_clock_gate.sv \
+	rtl/decoder/cfec_window_select.sv \
+	rtl/decoder/cfec_window_flip_row.sv \
 	rtl/decoder/cfec_window_slot.sv \
 	rtl/decoder/cfec_window_xbar.sv \
 	rtl/decoder/cfec_window.sv \
