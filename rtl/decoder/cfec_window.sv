@@ -264,8 +264,8 @@ module cfec_window
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_select_bank
     for (genvar slot = 0; slot < SLOTS; slot++) begin : g_select_slot
-      assign newer_next[bank][slot] = selected.read[bank] && selected.newer[bank] == slot_t'(slot);
-      assign older_next[bank][slot] = selected.read[bank] && selected.older[bank] == slot_t'(slot);
+      assign newer_next[bank][slot]  = selected.read[bank] && selected.newer[bank] == slot_t'(slot);
+      assign older_next[bank][slot]  = selected.read[bank] && selected.older[bank] == slot_t'(slot);
       assign newer_banks[slot][bank] = newer_next[bank][slot];
       assign older_banks[slot][bank] = older_next[bank][slot];
     end
@@ -300,7 +300,6 @@ module cfec_window
   logic [SLOTS-1:0][ENGINE_LANES-1:0][N-1:0] slot_row_marks;
   logic [SLOTS-1:0][ENGINE_LANES-1:0][N-1:0] slot_column_marks;
   logic [SLOTS-1:0][ROWS_PER_WRITE-1:0][N-1:0] slot_drain_flips;
-
   logic [SLOTS-1:0] fill_slots;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot

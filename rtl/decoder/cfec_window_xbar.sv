@@ -128,7 +128,7 @@ module cfec_window_xbar
   end
 
   // DRAIN
-  // Only the draining slot has a drain group selected, so the slots are ORed
+  // Only the draining slot has a drain group selected, so the slots are ORed.
   cfec_window_select #(
       .WIDTH(DRAIN_BITS),
       .TERMS(SLOTS)
