@@ -24,6 +24,8 @@ rtl/decoder/cfec_bdd_engine.sv
 rtl/decoder/cfec_engine_bank.sv
 rtl/front/cfec_tracker.sv
 rtl/front/cfec_combiner.sv
+rtl/front/cfec_aligner_offset.sv
+rtl/front/cfec_aligner_shift.sv
 rtl/front/cfec_aligner.sv
 rtl/decoder/cfec_window_slot.sv
 rtl/decoder/cfec_window_xbar.sv
@@ -41,5 +43,6 @@ rtl/front/cfec_deskew_lane.sv
 rtl/front/cfec_deskew_remap.sv
 rtl/front/cfec_deskew_read.sv
 rtl/front/cfec_deskew.sv
+rtl/front/cfec_interleaver_select.sv
 rtl/front/cfec_interleaver.sv
 rtl/cfec_top.sv

@@ -22,14 +22,12 @@ module cfec_aligner
   localparam int SEARCH_SYMBOLS = QPSK_SYMBOLS + WORD_SYMBOLS - 1;
   localparam int QPSK_WINDOW = WINDOW_CLOCKS * QPSK_SYMBOLS;
   localparam int QAM_WINDOW = WINDOW_CLOCKS * QAM_SYMBOLS;
-  localparam int GROUP_BITS = 16;  // first popcount stage
-  localparam int GROUPS = WORD_BITS / GROUP_BITS;
-  localparam int GROUP_COUNT_W = $clog2(GROUP_BITS + 1);
-  localparam int COUNT_W = $clog2(WORD_BITS + 1);
+  localparam int TOLERANCE_W = 6;  // width of the tolerance field
   localparam int POSITION_W = $clog2(OH_CLOCKS + DATA_CLOCKS_3);
   localparam int RUN_W = 4;
   localparam int FINE_W = OFFSET_W / 2;  // shift in tributary bit pairs
   localparam int FINE_SPAN = 1 << FINE_W;
+  localparam int COARSE_W = OFFSET_W - FINE_W;
   localparam int COARSE_BITS = TRIB_BITS + 2 * (FINE_SPAN - 1);
   localparam int FILL_W = $clog2(WINDOW_CLOCKS);
   localparam int ID_W = 4;
@@ -109,15 +107,6 @@ module cfec_aligner
     return symbols;
   endfunction
 
-  function automatic logic [GROUP_COUNT_W-1:0] count_ones(input logic [GROUP_BITS-1:0] bits);
-    logic [GROUP_COUNT_W-1:0] total;
-    total = '0;
-    for (int index = 0; index < GROUP_BITS; index++) begin
-      total = total + GROUP_COUNT_W'(bits[index]);
-    end
-    return total;
-  endfunction
-
   // INPUT AND SEARCH WINDOW
   // Word 0 of the window is the candidate clock, the oldest one held. No
   // match is taken before the window holds words received since reset.
@@ -154,7 +143,7 @@ module cfec_aligner
     end
   end
 
-  // PARTIAL COUNTS
+  // OFFSET SEARCH
   logic [QPSK_WINDOW-1:0][COMPONENTS-1:0] search_qpsk;
   logic [QAM_WINDOW-1:0][COMPONENTS-1:0] search_qam;
   symbol_t [SEARCH_SYMBOLS-1:0] search_symbols;
@@ -168,13 +157,13 @@ module cfec_aligner
     end
   end
 
-  logic                                                    valid_2;
-  logic                                                    full_2;
-  logic                                                    qam_2;
-  logic                                                    three_2;
-  soft_t [   CORE_BITS-1:0]                                word_2;
-  logic                                                    erased_2;
-  logic  [QPSK_SYMBOLS-1:0][GROUPS-1:0][GROUP_COUNT_W-1:0] partial_2;
+  logic                     valid_2;
+  logic                     full_2;
+  logic                     qam_2;
+  logic                     three_2;
+  soft_t [   CORE_BITS-1:0] word_2;
+  logic                     erased_2;
+  logic  [QPSK_SYMBOLS-1:0] match_3;
 
   always_ff @(posedge gated_clk) begin
     if (local_reset) begin
@@ -191,25 +180,30 @@ module cfec_aligner
     three_2 <= three_1;
     word_2 <= word_1;
     erased_2 <= erased_1;
-    for (int offset = 0; offset < QPSK_SYMBOLS; offset++) begin
-      logic [WORD_BITS-1:0] difference;
-      for (int symbol = 0; symbol < WORD_SYMBOLS; symbol++) begin
-        difference[COMPONENTS*symbol+:COMPONENTS] = search_symbols[offset+symbol]
-            ^ ALIGNMENT_WORD[COMPONENTS*symbol+:COMPONENTS];
-      end
-      for (int group = 0; group < GROUPS; group++) begin
-        partial_2[offset][group] <= count_ones(difference[GROUP_BITS*group+:GROUP_BITS]);
-      end
-    end
+  end
+
+  for (genvar offset = 0; offset < QPSK_SYMBOLS; offset++) begin : g_offset
+    cfec_aligner_offset #(
+        .WORD_BITS     (WORD_BITS),
+        .ALIGNMENT_WORD(ALIGNMENT_WORD),
+        .QAM_OFFSET    (offset < QAM_SYMBOLS),
+        .TOLERANCE_W   (TOLERANCE_W)
+    ) u_offset (
+        .clk      (gated_clk),
+        .symbols  (search_symbols[offset+:WORD_SYMBOLS]),
+        .full     (full_2),
+        .qam      (qam_2),
+        .tolerance(cfg.aw_tolerance),
+        .match    (match_3[offset])
+    );
   end
 
   // MATCHES
-  logic                     valid_3;
-  logic                     qam_3;
-  logic                     three_3;
-  soft_t [   CORE_BITS-1:0] word_3;
-  logic                     erased_3;
-  logic  [QPSK_SYMBOLS-1:0] match_3;
+  logic                  valid_3;
+  logic                  qam_3;
+  logic                  three_3;
+  soft_t [CORE_BITS-1:0] word_3;
+  logic                  erased_3;
 
   always_ff @(posedge gated_clk) begin
     if (local_reset) begin
@@ -224,14 +218,31 @@ module cfec_aligner
     three_3 <= three_2;
     word_3 <= word_2;
     erased_3 <= erased_2;
-    for (int offset = 0; offset < QPSK_SYMBOLS; offset++) begin
-      logic [COUNT_W-1:0] total;
-      total = '0;
-      for (int group = 0; group < GROUPS; group++) begin
-        total = total + COUNT_W'(partial_2[offset][group]);
-      end
-      match_3[offset] <= full_2 && total <= COUNT_W'(cfg.aw_tolerance)
-          && (!qam_2 || offset < QAM_SYMBOLS);
+  end
+
+  // FIRST MATCH
+  // Each node keeps the lower half's offset when that half matched, so the
+  // root holds the lowest matching offset.
+  logic [OFFSET_W:0][QPSK_SYMBOLS-1:0]               node_found;
+  logic [OFFSET_W:0][QPSK_SYMBOLS-1:0][OFFSET_W-1:0] node_offset;
+
+  for (genvar offset = 0; offset < QPSK_SYMBOLS; offset++) begin : g_leaf
+    assign node_found[0][offset]  = match_3[offset];
+    assign node_offset[0][offset] = OFFSET_W'(offset);
+  end
+
+  for (genvar level = 0; level < OFFSET_W; level++) begin : g_level
+    localparam int NODES = QPSK_SYMBOLS >> (level + 1);
+
+    for (genvar node = 0; node < NODES; node++) begin : g_node
+      assign node_found[level+1][node] = node_found[level][2*node] || node_found[level][2*node+1];
+      assign node_offset[level+1][node] = node_found[level][2*node] ?
+          node_offset[level][2*node] : node_offset[level][2*node+1];
+    end
+
+    for (genvar node = NODES; node < QPSK_SYMBOLS; node++) begin : g_unused
+      assign node_found[level+1][node]  = 1'b0;
+      assign node_offset[level+1][node] = '0;
     end
   end
 
@@ -255,15 +266,8 @@ module cfec_aligner
   logic                          lost;
   logic                          emit;
 
-  always_comb begin
-    any_match = |match_3;
-    lowest_match = '0;
-    for (int offset = QPSK_SYMBOLS - 1; offset >= 0; offset--) begin
-      if (match_3[offset]) begin
-        lowest_match = OFFSET_W'(offset);
-      end
-    end
-  end
+  assign any_match = node_found[OFFSET_W][0];
+  assign lowest_match = node_offset[OFFSET_W][0];
 
   assign settings_changed = qam_3 != qam_before || three_3 != three_before;
   assign data_clocks = three_3 ? POSITION_W'(DATA_CLOCKS_3) : POSITION_W'(DATA_CLOCKS_4);
@@ -341,29 +345,41 @@ module cfec_aligner
   end
 
   // HISTORY AND MARKER
-  soft_t      [    CORE_BITS-1:0]                 previous_word;
-  logic                                           previous_erased;
-  hard_word_t [WINDOW_CLOCKS-2:0]                 history;
-  hard_word_t [WINDOW_CLOCKS-1:0]                 marker_words;
-  logic       [  QPSK_WINDOW-1:0][COMPONENTS-1:0] marker_qpsk;
-  logic       [   QAM_WINDOW-1:0][COMPONENTS-1:0] marker_qam;
-  logic       [    WORD_BITS-1:0]                 marker;
-  logic       [    WORD_BITS-1:0]                 marker_next;
+  soft_t      [     CORE_BITS-1:0]                 previous_word;
+  logic                                            previous_erased;
+  hard_word_t [ WINDOW_CLOCKS-2:0]                 history;
+  hard_word_t [ WINDOW_CLOCKS-1:0]                 marker_words;
+  logic       [   QPSK_WINDOW-1:0][COMPONENTS-1:0] marker_qpsk;
+  logic       [    QAM_WINDOW-1:0][COMPONENTS-1:0] marker_qam;
+  symbol_t    [SEARCH_SYMBOLS-1:0]                 marker_candidates;
+  symbol_t    [  WORD_SYMBOLS-1:0]                 marker_next;
+  logic       [     WORD_BITS-1:0]                 marker;
 
   assign marker_words = {hard_bits(word_3), history};
   assign marker_qpsk  = qpsk_window(marker_words);
   assign marker_qam   = qam_window(marker_words);
 
+  // The marker follows the alignment word at the found offset. In 16QAM a
+  // position past the window repeats the last symbol of the window.
   always_comb begin
-    for (int symbol = 0; symbol < WORD_SYMBOLS; symbol++) begin
-      int qpsk_index;
+    for (int index = 0; index < SEARCH_SYMBOLS; index++) begin
       int qam_index;
-      qpsk_index = int'(found_offset) + WORD_SYMBOLS + symbol;
-      qam_index = qpsk_index < QAM_WINDOW ? qpsk_index : QAM_WINDOW - 1;
-      marker_next[COMPONENTS*symbol+:COMPONENTS] = qam_3 ? marker_qam[qam_index] :
-          marker_qpsk[qpsk_index];
+      qam_index = WORD_SYMBOLS + index < QAM_WINDOW ? WORD_SYMBOLS + index : QAM_WINDOW - 1;
+      marker_candidates[index] = qam_3 ? marker_qam[qam_index] : marker_qpsk[WORD_SYMBOLS+index];
     end
   end
+
+  cfec_aligner_shift #(
+      .ELEMENT_W(COMPONENTS),
+      .INPUTS   (SEARCH_SYMBOLS),
+      .OUTPUTS  (WORD_SYMBOLS),
+      .STEP     (1),
+      .SHIFT_W  (OFFSET_W)
+  ) u_marker_shift (
+      .in   (marker_candidates),
+      .shift(found_offset),
+      .out  (marker_next)
+  );
 
   always_ff @(posedge gated_clk) begin
     if (valid_3) begin
@@ -398,9 +414,24 @@ module cfec_aligner
   logic                                  erased_b;
   logic  [  FINE_W-1:0]                  fine_b;
   soft_t [    POLS-1:0][COARSE_BITS-1:0] coarse_b;
+  soft_t [    POLS-1:0][COARSE_BITS-1:0] coarse_next;
   logic  [OFFSET_W-1:0]                  shift_pairs;
 
   assign shift_pairs = qam_3 ? OFFSET_W'({frame_offset, 1'b0}) : frame_offset;
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_coarse
+    cfec_aligner_shift #(
+        .ELEMENT_W(SOFT_W),
+        .INPUTS   (2 * TRIB_BITS),
+        .OUTPUTS  (COARSE_BITS),
+        .STEP     (2 * FINE_SPAN),
+        .SHIFT_W  (COARSE_W)
+    ) u_shift (
+        .in   ({word_3[pol*TRIB_BITS+:TRIB_BITS], previous_word[pol*TRIB_BITS+:TRIB_BITS]}),
+        .shift(shift_pairs[OFFSET_W-1:FINE_W]),
+        .out  (coarse_next[pol])
+    );
+  end
 
   always_ff @(posedge gated_clk) begin
     if (local_reset) begin
@@ -419,15 +450,7 @@ module cfec_aligner
   always_ff @(posedge gated_clk) begin
     erased_b <= previous_erased || (frame_offset != '0 && erased_3);
     fine_b   <= shift_pairs[FINE_W-1:0];
-    for (int pol = 0; pol < POLS; pol++) begin
-      soft_t [2*TRIB_BITS-1:0] joined;
-      joined = {word_3[pol*TRIB_BITS+:TRIB_BITS], previous_word[pol*TRIB_BITS+:TRIB_BITS]};
-      for (int index = 0; index < COARSE_BITS; index++) begin
-        int source;
-        source = index + 2 * int'({shift_pairs[OFFSET_W-1:FINE_W], {FINE_W{1'b0}}});
-        coarse_b[pol][index] <= joined[source];
-      end
-    end
+    coarse_b <= coarse_next;
   end
 
   // FINE SHIFT AND LANE OUTPUT
@@ -493,13 +516,25 @@ module cfec_aligner
 
   assign lane.line_valid = line_valid[LINE_STAGES-1];
 
+  soft_t [POLS-1:0][TRIB_BITS-1:0] fine_next;
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_fine
+    cfec_aligner_shift #(
+        .ELEMENT_W(SOFT_W),
+        .INPUTS   (COARSE_BITS),
+        .OUTPUTS  (TRIB_BITS),
+        .STEP     (2),
+        .SHIFT_W  (FINE_W)
+    ) u_shift (
+        .in   (coarse_b[pol]),
+        .shift(fine_b),
+        .out  (fine_next[pol])
+    );
+  end
+
   always_ff @(posedge gated_clk) begin
-    lane.erased <= erased_b;
-    for (int pol = 0; pol < POLS; pol++) begin
-      for (int index = 0; index < TRIB_BITS; index++) begin
-        lane.soft_bits[pol*TRIB_BITS+index] <= coarse_b[pol][index+2*int'(fine_b)];
-      end
-    end
+    lane.erased    <= erased_b;
+    lane.soft_bits <= fine_next;
   end
 
 endmodule

@@ -399,6 +399,43 @@ module cfec_deskew_read
   end
 
   // STAGE 2: SPREAD AND SERVED LANES
+  function automatic lead_t lower(input logic left_valid, input lead_t left,
+                                  input logic right_valid, input lead_t right);
+    return left_valid && (!right_valid || left < right) ? left : right;
+  endfunction
+
+  function automatic lead_t higher(input logic left_valid, input lead_t left,
+                                   input logic right_valid, input lead_t right);
+    return left_valid && (!right_valid || left > right) ? left : right;
+  endfunction
+
+  if (CORES != 4) begin : g_bad_cores
+    $error("cfec_deskew_read: the spread tree is built for four lanes");
+  end
+
+  // Spread over lane pairs, then over both pairs
+  logic [CORES-1:0] counted;
+  logic [1:0] pair_counted;
+  lead_t [1:0] pair_smallest;
+  lead_t [1:0] pair_largest;
+  lead_t smallest;
+  lead_t largest;
+
+  assign counted = s1_known & ~s1_far;
+
+  for (genvar pair = 0; pair < 2; pair++) begin : g_pair
+    assign pair_counted[pair] = counted[2*pair] || counted[2*pair+1];
+    assign pair_smallest[pair] = lower(
+        counted[2*pair], s1_lead[2*pair], counted[2*pair+1], s1_lead[2*pair+1]
+    );
+    assign pair_largest[pair] = higher(
+        counted[2*pair], s1_lead[2*pair], counted[2*pair+1], s1_lead[2*pair+1]
+    );
+  end
+
+  assign smallest = lower(pair_counted[0], pair_smallest[0], pair_counted[1], pair_smallest[1]);
+  assign largest  = higher(pair_counted[0], pair_largest[0], pair_counted[1], pair_largest[1]);
+
   lead_t s2_latest;
   lead_t s2_earliest;
   logic [CORES-1:0] s2_unservable;
@@ -422,21 +459,8 @@ module cfec_deskew_read
     end else if (tick) begin
       s2_valid <= s1_valid;
       if (s1_valid) begin
-        logic  found;
-        lead_t smallest;
-        lead_t largest;
-        found = 1'b0;
-        smallest = '0;
-        largest = '0;
-        for (int lane = 0; lane < CORES; lane++) begin
-          if (s1_known[lane] && !s1_far[lane]) begin
-            if (!found || s1_lead[lane] < smallest) smallest = s1_lead[lane];
-            if (!found || s1_lead[lane] > largest) largest = s1_lead[lane];
-            found = 1'b1;
-          end
-        end
-        s2_latest <= smallest;
-        s2_earliest <= largest;
+        s2_latest <= |counted ? smallest : '0;
+        s2_earliest <= |counted ? largest : '0;
         // A lane whose newest start is over a frame away from the read count
         // (a marker error that passed its check) has no lead of this frame. It
         // is left out of the spread, the late rule and the overflow.

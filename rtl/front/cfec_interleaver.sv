@@ -17,21 +17,13 @@ module cfec_interleaver
   localparam int GEARBOX_WRITES = 3;  // row writes per gearbox cycle
   localparam int FOUR_PHASES = ROWS_PER_WRITE >= SEGMENTS ? 1 : SEGMENTS / ROWS_PER_WRITE;
   localparam int TERMS = FOUR_PHASES + GEARBOX_WRITES;
-  localparam int WORD_SOURCES = CORES * CORE_BITS;
-  localparam int SOURCES = 2 * WORD_SOURCES;
+  localparam int STREAM_BITS = 2 * TRIB_BITS;
 
   // SOURCE TABLES
-  // A source is word * WORD_SOURCES + lane * CORE_BITS + bit, where word 0 is
-  // the newest captured clock word and word 1 the one before.
-  function automatic int four_core_source(input int phase, input int row, input int column);
-    int segment;
-    int offset;
-    int tributary;
-    segment = column / SEG_BITS;
-    offset = column % SEG_BITS;
-    tributary = ((phase * ROWS_PER_WRITE + row) % SEGMENTS + segment) % TRIBS;
-    return (tributary / POLS) * CORE_BITS + (tributary % POLS) * TRIB_BITS
-        + offset * ROWS_PER_WRITE + row;
+  // Bit q of a tributary stream is bit q of the clock word before the newest
+  // for q < TRIB_BITS, and bit q - TRIB_BITS of the newest word otherwise.
+  function automatic int four_core_tributary(input int phase, input int row, input int segment);
+    return ((phase * ROWS_PER_WRITE + row) % SEGMENTS + segment) % TRIBS;
   endfunction
 
   function automatic int three_core_tributary(input int phase, input int row, input int segment);
@@ -70,18 +62,16 @@ module cfec_interleaver
     return bits;
   endfunction
 
-  function automatic int three_core_source(input int phase, input int row, input int column);
-    int segment;
+  // Stream bit of the first column of a gearbox segment, whose later columns
+  // step by the tributary's segment count in the write
+  function automatic int three_core_start(input int phase, input int row, input int segment);
     int tributary;
-    int position;
-    int word;
-    segment = column / SEG_BITS;
     tributary = three_core_tributary(phase, row, segment);
-    position = cycle_offset(phase, tributary) + (column % SEG_BITS) *
-        segments_in_write(phase, tributary) + segments_before(phase, tributary, row, segment);
-    word = position / TRIB_BITS == phase + 1 ? 0 : 1;
-    return word * WORD_SOURCES + (tributary / POLS) * CORE_BITS
-        + (tributary % POLS) * TRIB_BITS + position % TRIB_BITS;
+    return cycle_offset(
+        phase, tributary
+    ) + segments_before(
+        phase, tributary, row, segment
+    ) - phase * TRIB_BITS;
   endfunction
 
   // A write of the gearbox reads only the clock word captured last and the one
@@ -196,32 +186,61 @@ module cfec_interleaver
     end
   end
 
+  // TRIBUTARY STREAMS
+  soft_t [TRIBS-1:0][STREAM_BITS-1:0] streams;
+
+  for (genvar tributary = 0; tributary < TRIBS; tributary++) begin : g_stream
+    localparam int CORE = tributary / POLS;
+    localparam int FIRST = (tributary % POLS) * TRIB_BITS;
+
+    assign streams[tributary] = {
+      words[0][CORE][FIRST+:TRIB_BITS], words[1][CORE][FIRST+:TRIB_BITS]
+    };
+  end
+
   // ROW SELECT
-  soft_t [SOURCES-1:0] sources;
   soft_t [ROWS_PER_WRITE-1:0][N-1:0] rows_next;
 
-  assign sources = words;
-
   for (genvar row = 0; row < ROWS_PER_WRITE; row++) begin : g_row
-    for (genvar column = 0; column < N; column++) begin : g_column
-      soft_t [TERMS-1:0] terms;
+    for (genvar segment = 0; segment < SEGMENTS; segment++) begin : g_segment
+      soft_t [TERMS-1:0][SEG_BITS-1:0] terms;
 
       for (genvar phase = 0; phase < FOUR_PHASES; phase++) begin : g_four
-        localparam int SOURCE = four_core_source(phase, row, column);
-        assign terms[phase] = write_select[phase] ? sources[SOURCE] : '0;
+        localparam int TRIBUTARY = four_core_tributary(phase, row, segment);
+        soft_t [SEG_BITS-1:0] slice;
+
+        always_comb begin
+          for (int offset = 0; offset < SEG_BITS; offset++) begin
+            slice[offset] = streams[TRIBUTARY][TRIB_BITS+offset*ROWS_PER_WRITE+row];
+          end
+        end
+
+        assign terms[phase] = slice;
       end
 
       for (genvar phase = 0; phase < GEARBOX_WRITES; phase++) begin : g_three
-        localparam int SOURCE = three_core_source(phase, row, column);
-        assign terms[FOUR_PHASES+phase] = write_select[FOUR_PHASES+phase] ? sources[SOURCE] : '0;
+        localparam int TRIBUTARY = three_core_tributary(phase, row, segment);
+        localparam int START = three_core_start(phase, row, segment);
+        localparam int STRIDE = segments_in_write(phase, TRIBUTARY);
+        soft_t [SEG_BITS-1:0] slice;
+
+        always_comb begin
+          for (int offset = 0; offset < SEG_BITS; offset++) begin
+            slice[offset] = streams[TRIBUTARY][START+offset*STRIDE];
+          end
+        end
+
+        assign terms[FOUR_PHASES+phase] = slice;
       end
 
-      always_comb begin
-        rows_next[row][column] = '0;
-        for (int term = 0; term < TERMS; term++) begin
-          rows_next[row][column] |= terms[term];
-        end
-      end
+      cfec_interleaver_select #(
+          .TERMS(TERMS),
+          .WIDTH(SEG_BITS * SOFT_W)
+      ) u_select (
+          .terms (terms),
+          .select(write_select),
+          .out   (rows_next[row][segment*SEG_BITS+:SEG_BITS])
+      );
     end
   end
 

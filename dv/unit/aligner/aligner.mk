@@ -9,6 +9,8 @@ TEST_SV := rtl/cfec_pkg.sv \
 	rtl/if/cfec_soft_if.sv \
 	rtl/if/cfec_lane_if.sv \
 	rtl/common/cfec_clock_gate.sv \
+	rtl/front/cfec_aligner_offset.sv \
+	rtl/front/cfec_aligner_shift.sv \
 	rtl/front/cfec_aligner.sv \
 	rtl/checkers/cfec_clock_gate_checker.sv \
 	rtl/checkers/cfec_aligner_checker.sv \

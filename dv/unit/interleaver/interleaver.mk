@@ -8,6 +8,7 @@ TEST_SV := rtl/cfec_pkg.sv \
 	rtl/if/cfec_cfg_if.sv \
 	rtl/if/cfec_deskew_if.sv \
 	rtl/if/cfec_fill_if.sv \
+	rtl/front/cfec_interleaver_select.sv \
 	rtl/front/cfec_interleaver.sv \
 	rtl/checkers/cfec_interleaver_checker.sv \
 	dv/unit/interleaver/interleaver.vlt \
