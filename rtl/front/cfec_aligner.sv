@@ -221,8 +221,7 @@ module cfec_aligner
   end
 
   // FIRST MATCH
-  // Each node keeps the lower half's offset when that half matched, so the
-  // root holds the lowest matching offset.
+  // A node takes the offset from its lower half whenever that half matched.
   logic [OFFSET_W:0][QPSK_SYMBOLS-1:0]               node_found;
   logic [OFFSET_W:0][QPSK_SYMBOLS-1:0][OFFSET_W-1:0] node_offset;
 
