@@ -153,6 +153,23 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        of the next strobe. A group of fewer than 8 valid clocks passes on no
        set, and the group after it keeps the set in force. The combiner keeps
        its own two stages, so soft bits leave 2 clocks after the sample port
-       instead of 9. Review pending.
+       instead of 9. One reviewer who had no part in the change read it
+       against the requirements and found the cases of R16.
      - ``combiner_n32`` and ``combiner_n128`` (groups of 1 to 22 valid clocks, with 7 and 8 drawn often, against the group-level reference); the tracker checker asserts that every set load used the state after the group before the latest one
      - unit tests pass, top-level tests wait for the C model to follow the rule
+   * - R16
+     - Review of R15. A step in the enhancement factor (64 to 128 in QPSK at
+       σ² = 1,024) is quantized with the factor of the group before, so that
+       group marks wrong bits reliable at about Q(4) = 3e-5 against the
+       intended Q(5.66) = 8e-9, and two groups late after a group shorter than
+       8 valid clocks. Groups of 7 valid clocks never leave the reset set, and
+       groups of 12 bias E about 25% low. An apply inside a group left open
+       which modulation's thresholds the set holds.
+     - minor
+     - The set now holds the thresholds of both modulations, and every sample
+       takes those of its own (Quantizer set). The lag of one group on a factor
+       step and the short-group bias are kept in this release and listed as
+       known issues. The fix we expect is an equalizer that presents, with the
+       strobe of group g, the factor of group g+1.
+     - ``top_qpsk_factor_swing_n32`` (short groups and factor steps at the top level against the C model); ``combiner_n32`` and ``combiner_n128``; ``top_qpsk_mode_change_n32`` and ``top_qpsk_mode_round_trip_n32`` (applies inside a group)
+     - see the README's test results

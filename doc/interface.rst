@@ -270,6 +270,9 @@ The thresholds of a core's two tributaries and its erasure state form the
 core's quantizer set. The set changes only in the valid clock of a strobe, and
 the new set governs the samples of that clock and of every later valid clock
 up to the next change. Valid clocks outside a group keep the set in force.
+The set holds the thresholds of both modulations, formed from one σ²ₑ, and
+each sample is quantized with those of the modulation it entered with, so an
+apply inside a group changes the thresholds from its first sample on.
 
 At the strobe that starts group g, for g ≥ 1 and L_(g-1) ≥ 8, the set becomes:
 

@@ -10,3 +10,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/cfec_pkg.sv"
 // test; the arbiter keeps its own slot count and does not read them
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cfec_candidate_if.sv" -match "*'tile'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cfec_candidate_if.sv" -match "*'read_slot'*"
+
+// Each stage of a logarithmic shifter reads the one before it in the same
+// array, which Verilator takes for a loop unless the array is split
+split_var -module "cfec_deframer_shifter" -var "stages"
+split_var -module "cfec_aligner_shift" -var "stage"
