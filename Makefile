@@ -35,7 +35,7 @@ require = @command -v $(1) >/dev/null || { echo "error: $(1) not found on PATH" 
 
 help:
 	@echo "make lint       Verilator -Wall and slang on the full, reduced and proof builds"
-	@echo "make elab       Yosys elaboration of the reduced and proof builds (elab-full by hand), failing on latches, loops and bad drivers"
+	@echo "make elab       Yosys elaboration of the full, reduced and proof builds, failing on latches, loops and bad drivers"
 	@echo "make test       every test in dv/tests.list with coverage (TESTS=\"names\" runs a subset)"
 	@echo "make synth      synthesis and timing of SYN_TOP in SYN_BUILD (default full cfec_top)"
 	@echo "make pnr        place and route in the OpenROAD flow"
@@ -63,10 +63,8 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 		-f rtl/cfec_$*.f -f $(CHECKERS_$*)
 
 # ELABORATION
-# The reduced build holds every unit of the full one with N = 32. Flattening
-# the full build needs more memory and time than CI has, so elab-full runs
-# outside CI until the full build is split finer.
-ELAB_BUILDS := reduced proof
+# The full build takes about ten minutes and 6 GB, so it is started first.
+ELAB_BUILDS := full reduced proof
 elab:
 	@$(MAKE) --no-print-directory -j $(CORES) --output-sync=target $(addprefix elab-,$(ELAB_BUILDS))
 

@@ -68,11 +68,11 @@ the C model runs on its own for the noisy chain (``model_chain_noisy_n32``,
 Coverage
 --------
 
-``make coverage`` rebuilds every test of ``dv/tests.list`` that runs RTL and
-has no known issue, with Verilator line and cover-point coverage, and runs it
-once. The full-size top-level tests are left out, because their coverage
-build takes well over an hour. Their source lines run in the reduced top and
-in the full-size unit tests. It merges the databases, writes an annotated copy of the sources to
+Every test build of ``make test`` carries line and cover-point coverage, and
+every run writes its database. ``make coverage`` runs no simulation. It merges
+the databases of the last ``make test``, the full-size top-level tests
+included, and fails when a database is missing, older than the RTL or written
+by a test that failed. It writes an annotated copy of the sources to
 ``build/coverage/annotated`` and checks these targets:
 
 - 90% of the line points and 90% of the branch points of ``rtl/``, summed over
@@ -95,7 +95,7 @@ the RTL moves.
 
 Cover points are ``cover property`` statements in one bound module per unit
 (``rtl/checkers/cfec_cover_*.sv``, listed in ``rtl/cfec_covers.f``). They are
-compiled into the coverage builds only. Testbenches and checkers are built
+compiled into every test build. Testbenches and checkers are built
 without line coverage (``dv/coverage.vlt``), because instrumenting them makes
 the full-size builds several times slower.
 
@@ -393,7 +393,7 @@ counters at the end.
      - ``top_qpsk_three_core_n32``, ``top_qam16_three_core_n32``
      - ``c_three_core_traffic``
    * - a core count change under traffic
-     - no case yet
+     - ``top_qpsk_core_count_change_n32``
      - ``c_core_count_change_in_traffic``
    * - activity counts at 1 dB above the threshold (target 3)
      - ``top_qpsk_target3_n128``

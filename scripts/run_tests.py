@@ -167,10 +167,11 @@ def main():
     arguments = parser.parse_args()
     jobs = arguments.jobs or cores
 
-    # A large model takes up to 1 GB per compile job, so builds run at most
-    # half the cores at a time with two compile jobs each
+    # A compile job of a full-size model peaks near 3 GB, so builds run with
+    # two compile jobs each, at most half the cores and one per 7 GB at a time
     os.environ.setdefault("VERILATOR_JOBS", "2")
-    build_limit = max(1, cores // 2)
+    memory_gb = os.sysconf("SC_PAGE_SIZE") * os.sysconf("SC_PHYS_PAGES") // 2**30
+    build_limit = max(1, min(cores // 2, memory_gb // 7))
 
     tests = read_list(arguments.test_list)
     if arguments.only:
