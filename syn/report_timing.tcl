@@ -1,5 +1,38 @@
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
+
+# STAGE
+# TIMING_STAGE is synth (ideal clock, no wires) or final (propagated clock and
+# the extracted parasitics of the routed block).
+set stage [expr {[info exists ::env(TIMING_STAGE)] ? $::env(TIMING_STAGE) : "synth"}]
+if {$stage eq "final"} {
+  load_design 6_final.odb 6_final.sdc
+  set_propagated_clock [all_clocks]
+  set spef $::env(RESULTS_DIR)/6_final.spef
+  if {![file exists $spef]} {
+    puts "error: $spef is missing"
+    exit 1
+  }
+  read_spef $spef
+  set prefix final
+
+  # UNROUTED NETS
+  # A signal net with two or more pins and no wire counts.
+  set unrouted 0
+  foreach net [[ord::get_db_block] getNets] {
+    if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+      continue
+    }
+    if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+      continue
+    }
+    if {[$net getWire] eq "NULL"} {
+      incr unrouted
+    }
+  }
+} else {
+  load_design 1_synth.odb 1_synth.sdc
+  set prefix syn
+}
 
 # PATH GROUPS
 # Port paths are reported apart from register paths because the inputs, resets
@@ -8,11 +41,11 @@ group_path -name input_ports -from [all_inputs -no_clocks]
 group_path -name output_ports -to [all_outputs]
 
 set report_dir $::env(REPORTS_DIR)
-set summary [open $report_dir/syn_timing_summary.txt w]
+set summary [open $report_dir/${prefix}_timing_summary.txt w]
 
 # CORNER REPORTS
 foreach corner $::env(CORNERS) {
-  set report $report_dir/syn_timing_$corner.rpt
+  set report $report_dir/${prefix}_timing_$corner.rpt
   report_checks -scenes $corner -path_delay max -group_path_count 5 \
     -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 > $report
   report_checks -scenes $corner -path_delay min -group_path_count 2 \
@@ -30,9 +63,13 @@ foreach corner $::env(CORNERS) {
         [get_full_name [get_property $path endpoint]]]
     }
   }
-  puts $summary [format "%-3s setup TNS %.1f ps, hold WNS %.1f ps" $corner \
+  puts $summary [format "%-3s setup WNS %.1f ps, TNS %.1f ps, hold WNS %.1f ps" $corner \
+    [sta::worst_slack -corner $corner -max] \
     [sta::total_negative_slack -corner $corner -max] \
     [sta::worst_slack -corner $corner -min]]
 }
 
+if {$stage eq "final"} {
+  puts $summary "unrouted nets $unrouted"
+}
 close $summary
