@@ -38,7 +38,7 @@ help:
 	@echo "make elab       Yosys elaboration of the full, reduced and proof builds, failing on latches, loops and bad drivers"
 	@echo "make test       every test in dv/tests.list with coverage (TESTS=\"names\" runs a subset)"
 	@echo "make synth      synthesis and timing of SYN_TOP in SYN_BUILD (default full cfec_top)"
-	@echo "make pnr        place and route in the OpenROAD flow"
+	@echo "make pnr        layout of the reduced build unit by unit (PNR_TOPS) in the OpenROAD flow"
 	@echo "make formal     SymbiYosys proofs"
 	@echo "make coverage   line, branch and cover-point coverage of the last make test"
 	@echo "make mutants    mutant runs against their tests"
@@ -89,6 +89,13 @@ SYN_TOP ?= cfec_top
 
 synth:
 	FLOW_HOME=$(FLOW_HOME) bash syn/run_synth.sh $(SYN_BUILD) $(SYN_TOP)
+
+# LAYOUT
+# Units of the reduced build that make pnr lays out one by one
+PNR_TOPS ?= cfec_engine_bank cfec_window_slot cfec_window_xbar cfec_synd_store \
+	cfec_commit_arbiter cfec_sched cfec_combiner cfec_tracker cfec_aligner cfec_deskew \
+	cfec_interleaver cfec_deframer cfec_output_stage cfec_regs
+export PNR_TOPS
 
 # SCRIPTED TARGETS
 pnr formal coverage mutants:
