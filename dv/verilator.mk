@@ -14,6 +14,11 @@ TEST_OPT ?= -O2
 # modules, so make test writes the databases that make coverage merges. Each
 # run writes its database to COVERAGE_FILE. COVERAGE=0 builds without them in
 # a folder of its own.
+# Full-size models build without it, because their instrumented C++ takes
+# over an hour to compile.
+ifeq ($(N),128)
+COVERAGE ?= 0
+endif
 COVERAGE ?= 1
 TEST_COVERS ?= rtl/cfec_covers.f
 ifeq ($(COVERAGE),1)

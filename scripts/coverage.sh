@@ -15,12 +15,13 @@ mkdir -p "$OUT"
 # RTL TESTS
 # make test runs every build with coverage and leaves one database per test in
 # build/coverage/data. Tests with a known issue are left out, and so are the
-# model and Python checks, which run no RTL.
+# model and Python checks, which run no RTL, and the full-size tests, whose
+# models are built without coverage.
 awk -F'|' '
   /^[[:space:]]*(#|$)/ { next }
   {
     for (field = 1; field <= 3; field++) gsub(/^[[:space:]]+|[[:space:]]+$/, "", $field)
-    if ($3 == "" && $2 ~ /dv\/(unit|tb)\//) print $1
+    if ($3 == "" && $2 ~ /dv\/(unit|tb)\// && $2 !~ /N=128/) print $1
   }' dv/tests.list > "$OUT/tests.txt"
 
 if [ ! -s "$OUT/tests.txt" ]; then

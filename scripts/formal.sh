@@ -10,12 +10,14 @@ for tool in sby yosys bitwuzla; do
 done
 
 # STORE INVARIANT
-# One task per store, one per core. A task that fails, errors or runs out of
-# time leaves a status other than PASS.
+# One task per store and one sby run per task, so that each task has its own
+# time limit however long it waits for a core. A task that fails, errors or
+# runs out of time leaves a status other than PASS.
 tasks=(store0 store1 store2 store3 store4 store5 store6 store7)
 mkdir -p build/formal
-sby -f -j "${FORMAL_JOBS:-$(nproc)}" --prefix build/formal/store_invariant formal/store_invariant.sby "${tasks[@]}" \
-  > build/formal/store_invariant.log 2>&1
+printf '%s\n' "${tasks[@]}" | xargs -P "${FORMAL_JOBS:-$(nproc)}" -I '{}' \
+  sh -c 'sby -f --prefix build/formal/store_invariant formal/store_invariant.sby "$1" \
+    > "build/formal/store_invariant_$1.log" 2>&1' sh '{}'
 sby_status=$?
 
 failed=0
@@ -26,7 +28,7 @@ for task in "${tasks[@]}"; do
 done
 
 if ((sby_status != 0 || failed)); then
-  echo "error: store invariant not proved, see build/formal/store_invariant.log" >&2
+  echo "error: store invariant not proved, see build/formal/store_invariant_*.log" >&2
   exit 1
 fi
 echo "store invariant proved by induction for all eight stores"
