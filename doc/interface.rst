@@ -753,7 +753,10 @@ then ``CTRL.APPLY``. The active set takes the shadow values at the next frame
 boundary of the deskew read side, or in the next clock while the read side is
 not synchronized, and ``STATUS.APPLY_PENDING`` is high until then. A shadow write in the same clock as the load is not taken into that load.
 A second apply while one is pending changes nothing. The active set governs the samples that enter
-the sample ports from the clock after the load. Samples already inside the
+the sample ports from the clock after the load. The front end, from the sample
+ports to the deskew read side, is 7 clocks deep, so a load at a read-side
+frame boundary governs the samples that enter 8 clocks after those that the
+read side takes in the boundary clock, and every later sample. Samples already inside the
 front end keep the settings they entered with. A change of modulation or
 core count breaks traffic, because the far end changes its frames too. Lanes
 unlock and relock, the blocks in between are flagged, and the decoder never

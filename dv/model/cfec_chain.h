@@ -29,12 +29,10 @@ typedef struct cfec_read_frame {
   int lane_modulation[CFEC_CORES];
 } cfec_read_frame_t;
 
-/* Clocks from the sample ports to the deskew read side. An apply that loads
-   at a read-side boundary reaches the samples that enter this many clocks
-   plus one after those of the boundary clock. The specification does not
-   state the depth, so this is the value at which the mode-change cases agree
-   with the design. */
-#define CFEC_FRONT_DEPTH 14
+/* Clocks from the sample ports to the deskew read side (Configuration and
+   apply). An apply that loads at a read-side boundary reaches the samples that
+   enter this many clocks plus one after those of the boundary clock. */
+#define CFEC_FRONT_DEPTH 7
 
 typedef struct cfec_chain {
   int n;
