@@ -64,15 +64,12 @@ build:
 
 # The simulator's own makefile does not track the C objects, so a newer object
 # removes the binary to force a link. Its C++ compile runs apart from
-# Verilator, so VERILATOR_JOBS can change without a new build. Without
-# VM_PARALLEL_BUILDS the makefile compiles the model as two huge files, which
-# takes many times longer.
+# Verilator, so VERILATOR_JOBS can change without a new build.
 locked-build: $(C_OBJECTS)
 	@for object in $(C_OBJECTS); do \
 		if [ $$object -nt $(TEST_BINARY) ]; then rm -f $(TEST_BINARY); fi; done
 	cd $(REPO_ROOT) && verilator $(VERILATOR_FLAGS) $(TEST_SV) $(C_OBJECTS)
-	$(MAKE) --no-print-directory -C $(BUILD_DIR) -f V$(TEST_TOP).mk -j $(VERILATOR_JOBS) \
-		VM_PARALLEL_BUILDS=1
+	$(MAKE) --no-print-directory -C $(BUILD_DIR) -f V$(TEST_TOP).mk -j $(VERILATOR_JOBS)
 
 $(BUILD_DIR)/c/%.o: $(REPO_ROOT)/%.c
 	@mkdir -p $(@D)
