@@ -48,6 +48,10 @@ run_test() {
     echo "test $name is not in dv/tests.list" >"$log"
     return 3
   fi
+  # A copy builds without coverage, which compiles several times faster
+  if [[ $tree != . ]]; then
+    command="$command COVERAGE=0"
+  fi
   build_command=$(sed -E 's/ run( |$)/ build\1/' <<<"$command")
   if [[ $build_command == "$command" ]]; then
     echo "test $name has no separate build step: $command" >"$log"
