@@ -156,7 +156,7 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        instead of 9. One reviewer who had no part in the change read it
        against the requirements and found the cases of R16.
      - ``combiner_n32`` and ``combiner_n128`` (groups of 1 to 22 valid clocks, with 7 and 8 drawn often, against the group-level reference); the tracker checker asserts that every set load used the state after the group before the latest one
-     - unit tests pass, top-level tests wait for the C model to follow the rule
+     - passes
    * - R16
      - Review of R15. A step in the enhancement factor (64 to 128 in QPSK at
        σ² = 1,024) is quantized with the factor of the group before, so that
@@ -172,4 +172,4 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        known issues. The fix we expect is an equalizer that presents, with the
        strobe of group g, the factor of group g+1.
      - ``top_qpsk_factor_swing_n32`` (short groups and factor steps at the top level against the C model); ``combiner_n32`` and ``combiner_n128``; ``top_qpsk_mode_change_n32`` and ``top_qpsk_mode_round_trip_n32`` (applies inside a group)
-     - see the README's test results
+     - passes; the lag on a factor step and the short-group bias stay as known issues

@@ -68,11 +68,12 @@ the C model runs on its own for the noisy chain (``model_chain_noisy_n32``,
 Coverage
 --------
 
-Every test build of ``make test`` carries line and cover-point coverage, and
-every run writes its database. ``make coverage`` runs no simulation. It merges
-the databases of the last ``make test``, the full-size top-level tests
-included, and fails when a database is missing, older than the RTL or written
-by a test that failed. It writes an annotated copy of the sources to
+Every N = 32 and unit test build of ``make test`` carries line and
+cover-point coverage, and every run writes its database. The full-size models
+are built without it, because their instrumented build takes over an hour.
+``make coverage`` runs no simulation. It merges the databases of the last
+``make test`` and fails when a database is missing, older than the RTL or
+written by a test that failed. It writes an annotated copy of the sources to
 ``build/coverage/annotated`` and checks these targets:
 
 - 90% of the line points and 90% of the branch points of ``rtl/``, summed over
@@ -95,7 +96,7 @@ the RTL moves.
 
 Cover points are ``cover property`` statements in one bound module per unit
 (``rtl/checkers/cfec_cover_*.sv``, listed in ``rtl/cfec_covers.f``). They are
-compiled into every test build. Testbenches and checkers are built
+compiled into every build that carries coverage. Testbenches and checkers are built
 without line coverage (``dv/coverage.vlt``), because instrumenting them makes
 the full-size builds several times slower.
 
