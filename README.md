@@ -79,7 +79,8 @@ measured it. Only the full size (N = 128) carries the product's figures.
 |---|---|---|---|
 | Latency, last input symbol to last payload bit, N = 128, QPSK, four cores, maximum skew | at most 200 clocks | 154 clocks | `make test` (`top_qpsk_skew_limit_n128`) |
 | Latency, N = 128, 16QAM, four cores, maximum skew | at most 200 clocks | 154 clocks | `make test` (`top_qam16_skew_limit_n128`) |
-| Latency, N = 128, 16QAM, three cores, maximum skew (the longest configuration) | at most 200 clocks | 192 clocks | `make test` (`top_qam16_three_core_skew_limit_n128`) |
+| Latency, N = 128, QPSK, three cores, maximum skew | at most 200 clocks | 192 clocks | `make test` (`top_qpsk_three_core_skew_limit_n128`) |
+| Latency, N = 128, 16QAM, three cores, maximum skew | at most 200 clocks | 192 clocks | `make test` (`top_qam16_three_core_skew_limit_n128`) |
 | Latency, N = 128, blocks held in the window through a software resynchronization | at most 200 clocks | 348 clocks, 5 blocks unflagged past 200 (missed, see Known issues) | `make test` (`top_qpsk_resync_n128`) |
 | Quantized decoder loss against double precision, same schedule, output BER 1e-5 | at most 0.25 dB | 0.012 dB (7.693 against 7.682 dB Es/N0, at P = 4) | `make sweep` |
 | Engine-cycles active at 1 dB above threshold (8.7 dB) | at most 25% | 11.4% | `make test` (`top_qpsk_target3_n128`) |
@@ -93,17 +94,16 @@ ideal noise variance and does not run the tracker.
 Target 1 is checked on every block at full size that is followed by seven
 blocks without a resynchronization (Latency in the specification). Blocks held
 in the window through a resynchronization are printed apart, and a held block
-that leaves unflagged past 200 clocks fails the test. QPSK with three cores has
-not been run at full size. The reduced build's frames carry 16 overhead
+that leaves unflagged past 200 clocks fails the test. The reduced build's frames carry 16 overhead
 clocks, so its latency is printed but not checked.
 
 ## Verification
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit and top-level tests, 79 in `dv/tests.list` | 77 pass, 2 known issues | `make test` |
+| Unit and top-level tests, 80 in `dv/tests.list` | 78 pass, 2 known issues | `make test` |
 | Decoder against the C model, bit for bit, N = 32 and 128 | passes, including the review cases | `make test` (`decoder_*`) |
-| Top level against the C model, bit for bit, N = 128 | 12 cases pass (QPSK and 16QAM, noisy, maximum skew, three cores, swap with a slip, a core that dies and returns, a stall pattern, both resets); the software resynchronization case is a known issue | `make test` (`top_*_n128`) |
+| Top level against the C model, bit for bit, N = 128 | 13 cases pass (QPSK and 16QAM, noisy, maximum skew, three cores in both modulations, swap with a slip, a core that dies and returns, a stall pattern, both resets); the software resynchronization case is a known issue | `make test` (`top_*_n128`) |
 | Component code against galois, m = 8 and 6 | passes | `make test` (`code_galois`) |
 | Combiner against a NumPy max-log demapper | passes | `make test` (`combiner_numpy`) |
 | Syndrome store invariant at 8 by 8 | proved by k-induction, one task per store, 110 to 131 s a task | `make formal` |
