@@ -67,7 +67,7 @@ issues). `make help` lists the other targets: `sweep`, `synth` and `pnr`.
 | Window decoder, 80 engines, full window, arbitration, W0 rule | built, bit-exact with the C model at both sizes |
 | Zero-syndrome skip, bank gating, early end | built, bit-exact with the C model |
 | Deframer, output FIFO, truncation, reset rules | built, unit tested, top level |
-| APB4 registers, shadow configuration, counters, interrupts | built, unit tested, top level; modulation changes under traffic pass, a core-count change does not (Known issues) |
+| APB4 registers, shadow configuration, counters, interrupts | built, unit tested, top level; modulation changes under traffic pass at both sizes, a core-count change does not (Known issues) |
 | Syndrome store invariant | proved by induction at 8 by 8 (`make formal`), asserted in simulation at both sizes |
 
 ## Measured results
@@ -101,9 +101,9 @@ clocks, so its latency is printed but not checked.
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit and top-level tests, 80 in `dv/tests.list` | 78 pass, 2 known issues | `make test` |
+| Unit and top-level tests, 83 in `dv/tests.list` | 80 pass, 3 known issues | `make test` |
 | Decoder against the C model, bit for bit, N = 32 and 128 | passes, including the review cases | `make test` (`decoder_*`) |
-| Top level against the C model, bit for bit, N = 128 | 13 cases pass (QPSK and 16QAM, noisy, maximum skew, three cores in both modulations, swap with a slip, a core that dies and returns, a stall pattern, both resets); the software resynchronization case is a known issue | `make test` (`top_*_n128`) |
+| Top level against the C model, bit for bit, N = 128 | 15 cases pass (QPSK and 16QAM, noisy, maximum skew, three cores in both modulations, swap with a slip, a core that dies and returns, a stall pattern, both resets, a modulation change and a round trip through the shadow registers); the software resynchronization and core-count change cases are known issues | `make test` (`top_*_n128`) |
 | Component code against galois, m = 8 and 6 | passes | `make test` (`code_galois`) |
 | Combiner against a NumPy max-log demapper | passes | `make test` (`combiner_numpy`) |
 | Syndrome store invariant at 8 by 8 | proved by k-induction, one task per store, 110 to 131 s a task | `make formal` |
@@ -164,7 +164,7 @@ threads.
 
 | Item | Reason |
 |---|---|
-| `top_qpsk_core_count_change_n32` fails | after CORE_EN goes from four cores to three under traffic, the ID_ALARM interrupt is raised, frames 14 and 19 differ from the model and 77 blocks are counted uncorrectable against the model's 71. Which side is wrong has not been analysed. |
+| Core-count change fails | after CORE_EN goes from four cores to three under traffic, `top_qpsk_core_count_change_n32` sees the ID_ALARM interrupt, frames 14 and 19 that differ from the model and 77 blocks counted uncorrectable against the model's 71. At full size (`top_qpsk_core_count_change_n128`) the deskew checker fires after the apply (a frame read starts while another is being read). The design fault has not been analysed yet. |
 | Blocks held through a software resynchronization | in the model, a resynchronization in clean traffic (`top_qpsk_resync_n128`) lets about six blocks leave unflagged about 330 clocks after their last input symbol. The specification's Latency section exempts them, but target 1 as the requirements state it is missed for them. |
 | Synthesis of the tops not finished | `make synth SYN_BUILD=full SYN_TOP=cfec_top` has not been run, and the reduced top was stopped in technology mapping. No top has a cell count or timing yet, and the zero-flag path from the commit register through the store and the scheduler into the bank clock gates, the arbiter's budget scan and the path from `enh_strobe` to the load enables of the quantizer set are untimed. |
 | Layout covers one unit | `make pnr` is set up, but only the reduced engine bank has been laid out. The other units of `PNR_TOPS` have not been run. The gate-level checks (one top-level test on the synthesized reduced netlist, and an Icarus run from X through reset) do not exist yet. |
