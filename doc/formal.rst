@@ -123,8 +123,9 @@ Run and results
 ---------------
 
 No store reads another, so each store's invariant is inductive on its own. The
-proof runs one task per store, two at a time, because eight small inductions
-finish in a few minutes where one induction over all 64 entries gave no
+proof runs one task per store, each as its own SymbiYosys run with its own
+time limit of 900 s and as many at a time as there are cores, because eight
+small inductions finish in a few minutes where one induction over all 64 entries gave no
 answer in eight. The clocked assertions sample one clock late, so depth 2 is a
 one-step induction of the sampled values.
 
@@ -140,7 +141,7 @@ one-step induction of the sampled values.
      - smtbmc bitwuzla
      - 2, induction
      - pass, unbounded
-     - 4 to 7 minutes for the eight tasks, by machine load
+     - 110 to 131 s a task after the store was split into modules, four at a time on a loaded 8-core machine
    * - ``proof_n8`` in ``make test``, seed 1
      - Verilator
      - 40,000 clocks
