@@ -36,7 +36,7 @@ require = @command -v $(1) >/dev/null || { echo "error: $(1) not found on PATH" 
 help:
 	@echo "make lint       Verilator -Wall and slang on the full, reduced and proof builds"
 	@echo "make elab       Yosys elaboration of the full, reduced and proof builds, failing on latches, loops and bad drivers"
-	@echo "make test       every test in dv/tests.list with coverage (TESTS=\"names\" runs a subset)"
+	@echo "make test       every test in dv/tests.list, with coverage below full size (TESTS=\"names\" runs a subset)"
 	@echo "make synth      synthesis and timing of SYN_TOP in SYN_BUILD (default full cfec_top)"
 	@echo "make pnr        layout of the reduced build unit by unit (PNR_TOPS) in the OpenROAD flow"
 	@echo "make formal     SymbiYosys proofs"
