@@ -539,7 +539,10 @@ time from a block's last input symbol (on the latest lane) to its last payload
 bit must be at most 200 clocks at the maximum skew. The blocks in the window
 when the deskew resynchronizes wait through the synchronization gap, so this
 bound applies to blocks that are followed by seven blocks without a
-resynchronization in between.
+resynchronization in between. Those held blocks are flagged only when a rule of
+Retirement, drain and flags flags them (the block just before the
+start-marked block, erasures, a nonzero retirement), so a held block can leave
+unflagged later than 200 clocks after its last input symbol.
 
 Start and discontinuity
 -----------------------
