@@ -13,3 +13,5 @@ rtl/checkers/cfec_deskew_checker.sv
 rtl/checkers/cfec_interleaver_checker.sv
 rtl/checkers/cfec_engine_bank_checker.sv
 rtl/checkers/cfec_window_checker.sv
+rtl/checkers/cfec_sched_checker.sv
+rtl/checkers/cfec_output_order_checker.sv

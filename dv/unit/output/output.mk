@@ -16,6 +16,7 @@ TEST_SV := rtl/cfec_pkg.sv \
 	rtl/checkers/cfec_ram_1r1w_checker.sv \
 	rtl/checkers/cfec_deframer_checker.sv \
 	rtl/checkers/cfec_output_stage_checker.sv \
+	rtl/checkers/cfec_output_order_checker.sv \
 	dv/unit/output/output.vlt \
 	dv/unit/output/cfec_output_reference.sv \
 	dv/unit/output/cfec_output_tb.sv
