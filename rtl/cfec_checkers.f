@@ -15,3 +15,4 @@ rtl/checkers/cfec_engine_bank_checker.sv
 rtl/checkers/cfec_window_checker.sv
 rtl/checkers/cfec_sched_checker.sv
 rtl/checkers/cfec_output_order_checker.sv
+rtl/checkers/cfec_flip_order_checker.sv
