@@ -1,11 +1,20 @@
-Formal proof of the syndrome store
-==================================
+Formal proofs
+=============
+
+We prove four properties with SymbiYosys at small sizes, where simulation
+misses faults most easily: the syndrome store invariant, the order of flips
+from the commit arbiter, the fixed drain latency of the scheduler, and the
+order of beats and frames through the output stage. ``make formal`` runs
+every proof. Each property is also a clocked assertion in a bound checker,
+and the same checker runs in simulation.
+
+Syndrome store invariant
+------------------------
 
 We prove, at N = 8, that every entry of the eight syndrome stores equals the
 syndrome recomputed from the window, hard decision XOR flip state, over the
 positions that the store covers. The proof is unbounded. It is a k-induction
-run by SymbiYosys with the smtbmc engine and the bitwuzla solver, and
-``make formal`` runs it.
+run by SymbiYosys with the smtbmc engine and the bitwuzla solver.
 
 At N = 8 no braid codeword exists, so the proof build holds only the window
 memory and the syndrome store. A harness (``cfec_proof_top``) stands in for the
@@ -15,7 +24,7 @@ At this size a row write carries one row, a block takes eight writes and each
 bank has one decode lane.
 
 Harness
--------
+~~~~~~~
 
 Every input of the harness is free, and the harness turns those inputs into
 traffic that the interface specification allows. The proof therefore has no
@@ -49,7 +58,7 @@ The position of a flip, the hard decisions and marks of a row, and the timing
 of writes, decodes, the clear and the drain are all left to the solver.
 
 What the stores cover
----------------------
+~~~~~~~~~~~~~~~~~~~~~
 
 While block n fills slot n, store s covers column positions from slot s-1
 (positions 0 to N-1 of each entry) and row positions from slot s (positions N
@@ -91,7 +100,7 @@ to 9) would have gone to the column accumulator, whose newer half is not
 covered, so they need no such record.
 
 Properties
-----------
+~~~~~~~~~~
 
 All properties are clocked ``assert property`` statements of one expression,
 so the same text runs in the proof and in Verilator.
@@ -120,7 +129,7 @@ contributions are computed in the checker from the component code, not taken
 from the package table that the store uses.
 
 Run and results
----------------
+~~~~~~~~~~~~~~~
 
 No store reads another, so each store's invariant is inductive on its own. The
 proof runs one task per store, each as its own SymbiYosys run with its own
@@ -159,7 +168,7 @@ minutes, and abc pdr kept adding clauses, because the invariant is a parity
 relation. bitwuzla proves one entry in about 20 seconds.
 
 Not covered
------------
+~~~~~~~~~~~
 
 - The reliability marks, the hard-decision SRAM, the hold buffer and the drain
   are outside the properties and are removed before the proof.
@@ -170,3 +179,131 @@ Not covered
   guarantee that no bit is flipped twice in one slot is assumed.
 - Only N = 8 is proved. The reduced and full builds use the same RTL with more
   lanes and rows per write, which the proof does not exercise.
+
+No bit flipped twice
+--------------------
+
+We prove, at N = 16, that the commit arbiter never flips one window position
+twice through decodes whose read-to-commit windows overlap, and never flips
+one position from two ports in one clock. The real arbiter and the real
+syndrome store are in the proof, because the stale-drop rule reads the
+store's touched flags. The window is left out. It applies the flip ports one
+for one, so the property is stated on the ports.
+
+At N = 8 the arbiter has one lane per bank and does not elaborate, so N = 16
+(two lanes per bank, GF(2^5) with no braid code) is the smallest size. The
+field and the syndromes play no part, because the engine results are free.
+
+The harness (``formal/cfec_arbiter_harness.sv``) gives every bank free
+candidates in every slot: valid, syndrome, and two flips with free positions.
+Two assumptions stand for the engines: a position lies in the codeword
+(below 2N), and the two flips of one decode differ. Bank reads are free in
+every slot, which covers gating, early end and pairs that are not held.
+Intervals follow each other without idle clocks, and ``rst_n`` starts the
+roles and the slot index anywhere. Idle clocks move neither the pipeline nor a
+touched flag, so they add no behaviour. Fills and clears change syndromes
+only, so they are tied off.
+
+The checker (``cfec_flip_order_checker``) is bound into the arbiter. It
+watches one position, spelled by free bits or taken from a flipped port that
+free bits pick. A flip of the watched position opens a window of
+DECODE_DEPTH + 1 = 11 slots, and another flip of it inside the window means
+that the second decode was read before the first one committed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``a_no_overlapping_flips``
+     - the watched position is not flipped again within 11 slots of its last
+       flip
+   * - ``a_one_flip_per_bit``
+     - at most one port flips the watched position in a clock
+   * - ``a_contexts_follow_slots`` (harness)
+     - the store and slot that the arbiter carries with each read follow the
+       issue slots
+
+The last one holds by construction. Without it the induction starts from
+reads that no schedule makes, for example a bank 0 column-part flip whose
+carried store makes the discarded crossing update fall on a pair that is
+still decoded. The free bits are the syndrome of bank 0 lane 0, which is
+free in the proof and varies with the data in simulation. The checker runs in
+every decoder and top-level test.
+
+Fixed latency
+-------------
+
+We prove that the scheduler starts the drain of the leaving block exactly
+DECODE_DEPTH + 2 = 12 clocks after the write that completes a block, whatever
+the zero flags, bank gating, early end and block flags do. The leaving block
+is the one filled six blocks before the completed one, and its drain starts
+only if it was ever filled since ``rst_n``. The drain never starts at any
+other time.
+
+The harness (``formal/cfec_sched_harness.sv``) builds the scheduler at
+N = 32 on its own. Fill writes come at any rate, with their write index
+counting in order from ``rst_n``, so a block always takes 16 writes. The
+zero flags of the eight stores, ``GATE_EN``, the bank 0 W0 flips, the
+erasure, frame-start and discontinuity marks, the drain's first row group and
+``rst_n`` are free in every clock. The harness has no assumptions.
+
+The checker (``cfec_sched_checker``) is bound into the scheduler. It counts
+completed blocks from ``rst_n``, keeps which slots have been filled and
+counts down from each completing write. One assertion,
+``a_drain_latency_fixed``, requires ``drain_start`` to be high exactly when
+the count reaches its end for a filled leaving block, with the drain slot of
+that block. The proof is unbounded, by abc pdr. The checker also runs in
+every decoder and top-level test.
+
+Output order and frames
+-----------------------
+
+We prove, at N = 8, that the output stage passes every beat it writes to the
+port once and in order, that it writes and drops beats exactly as the
+interface specification gives (Output, Resets), and that every frame it
+writes ends in exactly one ``tlast``. Backpressure, truncation at 127 and 128
+beats, both resets alone or together, and beats after ``presetn`` are all in
+the proof, because every input is free.
+
+The harness (``formal/cfec_output_harness.sv``) drives the output stage at
+N = 8 with free beats, ``tready``, ``presetn`` and ``rst_n``. The FIFO keeps
+its full depth of 128 beats. Two input rules are assumed in the proof and
+asserted in simulation:
+
+- the deframer sends a frame's beats from its first to its last, and
+  ``rst_n`` ends the frame it had open;
+- a beat with ``tuser[1]`` from the deframer has ``tlast``.
+
+The checker (``cfec_output_order_checker``) models the write rules from the
+specification: the beat count in the stage, whether the last written beat
+closed its frame, whether a closing beat is owed after ``rst_n``, the wait
+for a first beat after ``presetn`` and whether the arriving frame has lost a
+beat. The watched beat is picked at its write by its data bit 0, which is
+free in the proof and payload in simulation, so the proof covers every beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``a_beat_kept``
+     - an arriving beat is written exactly when the rules keep it, with its
+       own data, and with ``tlast`` and both ``tuser`` bits when it arrives at
+       127 beats and is not the last of its frame
+   * - ``a_frame_one_last``
+     - a first beat is written only after a closed frame, any other beat only
+       into the open frame it belongs to, and a closing beat only for a frame
+       cut by ``rst_n``, before any later beat
+   * - ``a_fifo_order``
+     - the watched beat leaves after exactly the beats written before it,
+       with its data, ``tlast`` and ``tuser``
+   * - ``a_watched_inside``
+     - the watched beat stays in the stage until it leaves
+   * - ``a_stage_state``, ``a_frame_state``, ``a_watched_stored``
+     - the model agrees with the stage registers and the watched beat sits
+       unchanged in the register or RAM word its place gives
+
+The last row holds by construction and makes the induction close. The proof
+is a k-induction of depth 5 with smtbmc and bitwuzla. The checker runs in
+``output_n32``, ``output_n128`` and every top-level test.

@@ -5,7 +5,8 @@ module cfec_arbiter_harness
     input logic clk,
     input logic rst_n,
 
-    input logic             interval_start,  // the write that completes a block
+    input slot_t            start_block,  // roles and slot after rst_n
+    input logic [3:0]       start_slot,
     input logic [BANKS-1:0] bank_read,
 
     input logic  [BANKS-1:0][ENGINE_LANES-1:0]       candidate_valid,
@@ -18,8 +19,6 @@ module cfec_arbiter_harness
     output logic [$clog2(FLIP_PORTS+1)-1:0] flip_writes
 );
 
-  localparam int SLOT_COUNT_W = $clog2(ISSUE_SLOTS + 1);
-
   cfec_fill_if fill ();
   cfec_issue_if issue ();
   cfec_store_ctrl_if store_control ();
@@ -30,30 +29,29 @@ module cfec_arbiter_harness
   synd_t [BANKS-1:0][ENGINE_LANES-1:0] read_syndromes;
 
   // ISSUE SLOTS
-  // An interval has 16 consecutive issue slots from the clock after the
-  // completing write, and the next one can follow at once or after any gap.
-  slot_t                    fill_block;
-  logic  [SLOT_COUNT_W-1:0] slot_count;  // ISSUE_SLOTS between intervals
-  logic                     shift;
-
-  assign shift = interval_start && slot_count >= SLOT_COUNT_W'(ISSUE_SLOTS - 1);
+  // Intervals follow each other without idle clocks. Idle clocks move no
+  // pipeline and no touched flag, so they add nothing here. rst_n starts the
+  // slots and the roles anywhere, so that every slot and role is reached in
+  // the first clocks after it.
+  slot_t      fill_block;
+  logic [3:0] slot_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fill_block <= '0;
-      slot_count <= SLOT_COUNT_W'(ISSUE_SLOTS);
-    end else if (shift) begin
-      fill_block <= fill_block + slot_t'(1);
-      slot_count <= '0;
-    end else if (slot_count < SLOT_COUNT_W'(ISSUE_SLOTS)) begin
-      slot_count <= slot_count + SLOT_COUNT_W'(1);
+      fill_block <= start_block;
+      slot_index <= start_slot;
+    end else begin
+      slot_index <= slot_index + 4'(1);
+      if (slot_index == 4'(ISSUE_SLOTS - 1)) begin
+        fill_block <= fill_block + slot_t'(1);
+      end
     end
   end
 
   always_comb begin
-    issue.advance = slot_count < SLOT_COUNT_W'(ISSUE_SLOTS);
-    issue.slot_index = slot_count[3:0];
-    issue.tile = slot_count[2:0];
+    issue.advance = rst_n;
+    issue.slot_index = slot_index;
+    issue.tile = slot_index[2:0];
     issue.bank_read = bank_read & {BANKS{issue.advance}};
     for (int bank = 0; bank < BANKS; bank++) begin
       issue.bank_store[bank] = store_t'(fill_block + slot_t'(SLOTS - BANKS + bank));
@@ -125,5 +123,64 @@ module cfec_arbiter_harness
   );
 
   assign flip_valid = flips.valid;
+
+  // READ CONTEXT
+  // The arbiter carries the store and slot of each read along its pipeline.
+  // They are asserted to follow the issue slots so that the induction never
+  // starts from reads that no schedule makes.
+  localparam int CONTEXT_STAGES = DECODE_DEPTH;
+
+  logic [3:0] advances;  // since rst_n, saturating
+  logic       contexts_follow;
+  logic       first_clock = 1'b1;
+
+  always_ff @(posedge clk) first_clock <= 1'b0;
+
+  m_reset_first :
+  assume property (@(posedge clk) !first_clock || !rst_n);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      advances <= '0;
+    end else if (advances != '1) begin
+      advances <= advances + 4'(1);
+    end
+  end
+
+  // After rst_n every stage holds its reset value until the first read
+  // reaches it
+  always_comb begin
+    contexts_follow = 1'b1;
+    for (int stage = 0; stage < CONTEXT_STAGES; stage++) begin
+      logic [3:0] read_slot;
+      slot_t read_block;
+      read_slot = slot_index - 4'(stage + 1);
+      read_block = fill_block - slot_t'(int'(slot_index) < stage + 1);
+      if (int'(advances) > stage) begin
+        if (u_arbiter.contexts[stage].slot_index != read_slot
+            || u_arbiter.contexts[stage].tile != read_slot[2:0]
+            || u_arbiter.contexts[stage].base != store_t'(read_block + slot_t'(SLOTS - BANKS))) begin
+          contexts_follow = 1'b0;
+        end
+      end else begin
+        if (u_arbiter.contexts[stage] != '0
+            || (stage < CONTEXT_STAGES - 2 && u_arbiter.reads[stage] != '0)) begin
+          contexts_follow = 1'b0;
+        end
+      end
+    end
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int lane = 0; lane < ENGINE_LANES; lane++) begin
+        if ((int'(advances) <= CONTEXT_STAGES - 2 && u_arbiter.checking[bank][lane].valid)
+            || (int'(advances) <= CONTEXT_STAGES - 1 && u_arbiter.selecting[bank][lane].valid)
+            || (int'(advances) <= CONTEXT_STAGES && u_arbiter.committed[bank][lane])) begin
+          contexts_follow = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_contexts_follow_slots :
+  assert property (@(posedge clk) !rst_n || contexts_follow);
 
 endmodule

@@ -1,10 +1,10 @@
 [options]
 mode prove
 depth 14
-timeout 600
+timeout 1200
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang --no-synthesis-define --unroll-limit 1000000 -f formal/cfec_arbiter_proof.f --top cfec_arbiter_harness

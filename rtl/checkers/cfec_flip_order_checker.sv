@@ -29,50 +29,30 @@ module cfec_flip_order_checker
     if (!rst_n) reset_seen <= 1'b1;
   end
 
-  // ONE FLIP PER BIT AND CLOCK
-  logic same_clock_twice;
-
-  always_comb begin
-    same_clock_twice = 1'b0;
-    for (int port = 0; port < FLIP_PORTS; port++) begin
-      for (int other = port + 1; other < FLIP_PORTS; other++) begin
-        if (flip_valid[port] && flip_valid[other] && flip_slot[port] == flip_slot[other]
-            && flip_row[port] == flip_row[other] && flip_column[port] == flip_column[other]) begin
-          same_clock_twice = 1'b1;
-        end
-      end
-    end
-  end
-
-  a_one_flip_per_bit :
-  assert property (@(posedge clk) !reset_seen || !same_clock_twice)
-  else $error("two ports flip one bit in one clock");
-
   // WATCHED POSITION
-  // The position of a port picked by free bits is watched for COMMIT_DELAY
-  // slots after its flip. Any other flip of it in that time comes from a decode
-  // whose read-to-commit window overlaps the first one.
-  logic              watching;
-  slot_t             watch_slot;
-  row_t              watch_row;
-  row_t              watch_column;
-  logic [AGE_W-1:0]  age;  // slots since the watched flip
-  logic              watched_flip;
-  logic              window_open;
-  logic [PORT_W-1:0] picked;
-  logic              pick;
+  // While no window is open, the watch follows a flipped port picked by the
+  // free bits, or else the position those bits spell. A flip of the watched
+  // position opens a window of COMMIT_DELAY slots, and any other flip of it in
+  // that window comes from a decode whose read-to-commit window overlaps.
+  logic                 watching;
+  slot_t                watch_slot;
+  row_t                 watch_row;
+  row_t                 watch_column;
+  logic [  AGE_W-1:0]   age;  // slots since the watched flip
+  logic [PORT_W:0]      watched_ports;
+  logic                 window_open;
+  logic [ PORT_W-1:0]   picked;
+  logic                 pick;
 
   assign picked = PORT_W'(choice[SYND_W-1:1]);
   assign pick = choice[0] && int'(picked) < FLIP_PORTS && flip_valid[picked];
   assign window_open = watching && age < AGE_W'(COMMIT_DELAY);
 
   always_comb begin
-    watched_flip = 1'b0;
+    watched_ports = '0;
     for (int port = 0; port < FLIP_PORTS; port++) begin
-      if (flip_valid[port] && flip_slot[port] == watch_slot && flip_row[port] == watch_row
-          && flip_column[port] == watch_column) begin
-        watched_flip = 1'b1;
-      end
+      watched_ports += (PORT_W + 1)'(flip_valid[port] && flip_slot[port] == watch_slot
+          && flip_row[port] == watch_row && flip_column[port] == watch_column);
     end
   end
 
@@ -80,8 +60,9 @@ module cfec_flip_order_checker
     if (!rst_n) begin
       watching <= 1'b0;
       age      <= '0;
-    end else if (watching && watched_flip) begin
-      age <= AGE_W'(advance);
+    end else if (watched_ports != '0) begin
+      watching <= 1'b1;
+      age      <= AGE_W'(advance);
     end else if (window_open) begin
       age <= age + AGE_W'(advance);
     end else if (pick) begin
@@ -90,11 +71,21 @@ module cfec_flip_order_checker
       watch_row    <= flip_row[picked];
       watch_column <= flip_column[picked];
       age          <= AGE_W'(advance);
+    end else begin
+      watching     <= 1'b0;
+      watch_slot   <= slot_t'(choice[SYND_W-1-:SLOT_W]);
+      watch_row    <= row_t'(choice[2*ROW_W-1:ROW_W]);
+      watch_column <= row_t'(choice[ROW_W-1:0]);
     end
   end
 
+  a_one_flip_per_bit :
+  assert property (@(posedge clk) !reset_seen || watched_ports <= (PORT_W + 1)'(1))
+  else $error("slot %0d row %0d column %0d flipped by %0d ports in one clock", watch_slot,
+              watch_row, watch_column, watched_ports);
+
   a_no_overlapping_flips :
-  assert property (@(posedge clk) !reset_seen || !(window_open && watched_flip))
+  assert property (@(posedge clk) !reset_seen || !(window_open && watched_ports != '0))
   else $error("slot %0d row %0d column %0d flipped again %0d slots after its last flip",
               watch_slot, watch_row, watch_column, age);
 

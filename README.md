@@ -34,7 +34,7 @@ and the proof in `doc/formal.rst`. Software uses `sw/cfec_regs.h`.
 | `rtl/` | the RTL, one module per file, and the file lists `cfec_full.f` (N = 128), `cfec_reduced.f` (N = 32, 20 engines) and `cfec_proof.f` (N = 8, window and store only) |
 | `rtl/checkers/` | bound assertion and cover modules |
 | `dv/` | unit testbenches, the top-level testbench, the C reference model and channel, the Python cross-checks, and `dv/tests/cases` |
-| `formal/` | the SymbiYosys proof of the syndrome store invariant |
+| `formal/` | the SymbiYosys proofs, their harnesses and their small-size file lists |
 | `syn/` | one config and one SDC for the OpenROAD flow on ASAP7 |
 | `mutants/` | the table of deliberate test bugs and the list run in CI |
 | `sw/` | the C register header |
@@ -69,6 +69,7 @@ issues). `make help` lists the other targets: `sweep`, `synth` and `pnr`.
 | Deframer, output FIFO, truncation, reset rules | built, unit tested, top level |
 | APB4 registers, shadow configuration, counters, interrupts | built, unit tested, top level; modulation changes under traffic pass at both sizes, a core-count change does not (Known issues) |
 | Syndrome store invariant | proved by induction at 8 by 8 (`make formal`), asserted in simulation at both sizes |
+| Fixed latency, output order and frames, no bit flipped twice | proved at small sizes (`make formal`), asserted in simulation at both sizes, see Verification |
 
 ## Measured results
 
@@ -107,6 +108,9 @@ clocks, so its latency is printed but not checked.
 | Component code against galois, m = 8 and 6 | passes | `make test` (`code_galois`) |
 | Combiner against a NumPy max-log demapper | passes | `make test` (`combiner_numpy`) |
 | Syndrome store invariant at 8 by 8 | proved by k-induction, one task per store, 110 to 131 s a task | `make formal` |
+| Drain starts a fixed 12 clocks after the completing write, scheduler at N = 32 | proved by abc pdr, SCHED_S s | `make formal` |
+| Output stage at N = 8: beats written and dropped by the specification's rules, passed once and in order, one `tlast` per frame, through backpressure, truncation and both resets | proved by k-induction (depth 5), OUTPUT_S s | `make formal` |
+| No position flipped twice by overlapping decodes or by two ports in one clock, commit arbiter and syndrome store at N = 16 | FLIP_RESULT | `make formal` |
 | Line, branch and cover-point coverage of the N = 32 and unit runs | 99% of lines (444 of 449) and 99% of branches (738 of 743); 67 of 73 cover points hit, so the target fails | `make coverage` |
 | Mutants, 30 deliberate test bugs (m23 and m31 dropped, m32 drawn for m31) | run by hand and stopped before it finished: m01 to m04 were killed, m05 to m07 were still building, m14 stays waived | `make mutants` |
 
@@ -168,7 +172,6 @@ threads.
 | Blocks held through a software resynchronization | in the model, a resynchronization in clean traffic (`top_qpsk_resync_n128`) lets about six blocks leave unflagged about 330 clocks after their last input symbol. The specification's Latency section exempts them, but target 1 as the requirements state it is missed for them. |
 | Synthesis of the tops not finished | `make synth SYN_BUILD=full SYN_TOP=cfec_top` has not been run, and the reduced top was stopped in technology mapping. No top has a cell count or timing yet, and the zero-flag path from the commit register through the store and the scheduler into the bank clock gates, the arbiter's budget scan and the path from `enh_strobe` to the load enables of the quantizer set are untimed. |
 | Layout covers one unit | `make pnr` is set up, but only the reduced engine bank has been laid out. The other units of `PNR_TOPS` have not been run. The gate-level checks (one top-level test on the synthesized reduced netlist, and an Icarus run from X through reset) do not exist yet. |
-| Formal covers the store invariant only | the proofs of no double flip (commit arbiter and window), of fixed latency (scheduler) and of nothing lost or duplicated through the output stage are not written. |
 | CI runs four of the six targets | `make coverage` fails (see Cover points), and `make mutants` was stopped after m01 to m04 (all killed) because each copy of the decoder test takes over 20 minutes to build at one compile job, so `.ci/run` runs `make lint elab test formal`. Its time has not been measured on a clean clone on eight cores or under two. `make test` took 60 minutes (79 tests from a cold build) on this 8-core machine with other builds running. |
 | Cover points | `make coverage` fails on 6 of the 73 cover points. Three arbiter drops (`c_budget_drop`, `c_same_slot_drop`, `c_stale_drop_across_shift`) happen only in the full-size decoder runs, whose models are now built without coverage because the instrumented build takes over an hour. `c_core_count_change_in_traffic` belongs to the failing core-count case. No stimulus yet reaches `c_fifo_last_at_one_free` (a sweep of the tready stall puts it near clock 1539 of `qpsk_backpressure_n32`), and `c_apb_after_datapath_reset` is missed because the testbench's blocking write of its hold flag races the APB driver. Coverage is therefore not in the CI command. |
 | Mutant m14 waived | survives the aligner test with resets just after an alignment word, and is not yet proved equivalent (reason in `mutants/table.tsv`). |
