@@ -176,7 +176,8 @@ Not covered
   not checked.
 - The harness replaces the scheduler and the arbiter, so their own mapping,
   the stale-drop rule and the budget are not part of this proof. Only their
-  guarantee that no bit is flipped twice in one slot is assumed.
+  guarantee that no bit is flipped twice in one slot is assumed here, and
+  the proof in No bit flipped twice checks it on the real arbiter.
 - Only N = 8 is proved. The reduced and full builds use the same RTL with more
   lanes and rows per write, which the proof does not exercise.
 
@@ -224,12 +225,34 @@ that the second decode was read before the first one committed.
      - the store and slot that the arbiter carries with each read follow the
        issue slots
 
-The last one holds by construction. Without it the induction starts from
-reads that no schedule makes, for example a bank 0 column-part flip whose
-carried store makes the discarded crossing update fall on a pair that is
-still decoded. The free bits are the syndrome of bank 0 lane 0, which is
-free in the proof and varies with the data in simulation. The checker runs in
-every decoder and top-level test.
+The free bits are the syndrome of bank 0 lane 0, which is free in the proof
+and varies with the data in simulation. The checker runs in every decoder and
+top-level test.
+
+This proof is bounded. A k-induction of depth 14 gave no answer in six
+minutes. Without the third property it fails on reads that no schedule makes
+(a bank 0 column-part flip whose carried store sends the discarded crossing
+update onto a pair that is still decoded), and with it the solver did not
+finish. The bounded run starts from ``rst_n`` with the slot index and the roles
+free, and reads begin in the first clock after it. A decode read in that clock
+flips in clock 12, and the assertions sample one clock late, so a depth of
+14 + d covers every pair of decodes read up to d slots apart. We run depth 17
+(d up to 3), which takes each path of the stale-drop rule:
+
+- d = 0, two decodes of one slot, which the same-slot rule and the port
+  order must keep apart;
+- d = 1, the commit of the slot before, which the arbiter works out from its
+  own commit register;
+- d = 2, an update that lands at the edge of the check, seen through the
+  store's update hit;
+- d = 3, an update recorded in a touched flag.
+
+Reads 4 to 10 slots apart take the touched-flag path with more slots in
+between. The one case that differs is a read 8 slots later of the same entry
+by the next iteration, which clears the touched flag of the other parity. The
+proof does not reach it, and simulation checks it with the same assertion.
+Other decodes can only drop the two that flip a position, never admit them,
+so a longer history before the first read adds no way to fail.
 
 Fixed latency
 -------------
@@ -307,3 +330,99 @@ free in the proof and payload in simulation, so the proof covers every beat.
 The last row holds by construction and makes the induction close. The proof
 is a k-induction of depth 5 with smtbmc and bitwuzla. The checker runs in
 ``output_n32``, ``output_n128`` and every top-level test.
+
+Runs
+----
+
+``make formal`` starts every proof as its own SymbiYosys run, as many at a
+time as there are cores, each with its own time limit. A run that fails,
+errors or runs out of time fails the target. The times below were taken on
+the 8-core build machine while other builds kept it at a load of about 35, so
+an idle machine is faster.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Size
+     - Engine
+     - Depth
+     - Result
+     - Time
+   * - ``store0`` to ``store7``
+     - N = 8
+     - smtbmc bitwuzla
+     - 2, induction
+     - pass, unbounded
+     - STORE_TIME
+   * - ``sched_latency``
+     - N = 32
+     - abc pdr
+     - unbounded
+     - pass, unbounded
+     - SCHED_TIME
+   * - ``output_order``
+     - N = 8, 128 beats
+     - smtbmc bitwuzla
+     - 5, induction
+     - pass, unbounded
+     - OUTPUT_TIME
+   * - ``flip_order``
+     - N = 16
+     - smtbmc yices
+     - 17, bounded
+     - pass to depth 17
+     - FLIP_TIME
+
+Faults planted in copies
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+We checked that each new proof can fail by planting one fault at a time in a
+copy of the RTL under ``build/`` and running the same proof on it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Fault
+     - Result
+   * - ``sched_latency``
+     - the drain start also requires a zero retiring store
+     - fails, ``a_drain_latency_fixed`` at clock 125
+   * - ``sched_latency``
+     - retirement waits for the end of early end
+     - passes, because early end cannot begin before slot 11, so the fault
+       changes nothing
+   * - ``output_order``
+     - ``rst_n`` owes a closing beat even with no frame open
+     - fails, ``a_frame_one_last`` at clock 3
+   * - ``output_order``
+     - the skid register keeps a beat it has passed on
+     - induction fails on ``a_stage_state``. A bounded run of depth 14 fails
+       ``a_stage_state`` and ``a_watched_stored`` at clock 5, and
+       ``a_fifo_order`` at clock 6 with those two removed.
+   * - ``output_order``
+     - a frame's last beat at 127 beats is also closed as truncated
+     - induction fails on ``a_beat_kept``. A counterexample needs 127 writes
+       and was not run to that depth.
+   * - ``flip_order``
+     - the drop by the commit one slot earlier is removed
+     - fails, ``a_no_overlapping_flips``
+   * - ``flip_order``
+     - a touched flag keeps only the update of the last clock
+     - TOUCHED_RESULT
+
+Not covered by the new proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The flip order is bounded at d = 3 slots, as described above.
+- The flip order proof leaves out the window, the engines and the scheduler.
+  Free bank reads and free candidates stand for them.
+- The output stage proof does not check ``tkeep`` or the drop counts, and it
+  does not show that an owed closing beat is ever sent while ``tready`` stays
+  low, which no bound can.
+- The scheduler proof checks the drain start and slot, not the block flags or
+  the descriptor.
+- Each proof is at one small size. The larger builds use the same RTL and run
+  the same checkers in simulation.
+

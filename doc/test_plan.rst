@@ -281,8 +281,13 @@ code, through the decision table.
    * - bank gating, the bank clock gate and early end
      - ``decoder_noiseless_n32``, ``decoder_errors_n32``
      - ``c_bank_gated``, ``c_bank_clock_stopped``, ``c_early_end``
-   * - store invariant and no bit flipped twice (assertions)
+   * - store invariant and no bit flipped twice (assertions, also proved by
+       ``make formal``)
      - every decoder test
+     -
+   * - drain start a fixed 12 clocks after the completing write
+       (``a_drain_latency_fixed``, also proved by ``make formal``)
+     - every decoder and top-level test
      -
 
 Output and registers
@@ -317,6 +322,11 @@ together.
    * - blocks outside any frame, a frame cut by a frame start
      - ``output_n32``, ``output_n128``
      - ``c_block_outside_frame``, ``c_frame_cut_by_start``
+   * - beats written and dropped by the rules, passed once and in order,
+       one ``tlast`` per frame (``cfec_output_order_checker``, also proved by
+       ``make formal``)
+     - ``output_n32``, ``output_n128``, every top-level test
+     -
 
 The register testbench checks reset values, access types, byte strobes,
 unmapped addresses, the apply rules, interrupts, counters and ``presetn``.

@@ -1,7 +1,7 @@
 [options]
-mode prove
-depth 14
-timeout 1200
+mode bmc
+depth 17
+timeout 1500
 
 [engines]
 smtbmc yices
