@@ -337,8 +337,11 @@ Runs
 ``make formal`` starts every proof as its own SymbiYosys run, as many at a
 time as there are cores, each with its own time limit. A run that fails,
 errors or runs out of time fails the target. The times below were taken on
-the 8-core build machine while other builds kept it at a load of about 35, so
-an idle machine is faster.
+the 8-core build machine while other builds kept it at a load of 35 to 57, so
+an idle machine is faster. In the ``make formal`` run of these proofs all
+eleven runs were started at once (``FORMAL_JOBS=11``) at a load of about 57.
+The store runs then hit their 900 s limit and ``sched_latency`` its former
+600 s limit. The new runs now have a limit of 1,800 s.
 
 .. list-table::
    :header-rows: 1
@@ -354,19 +357,19 @@ an idle machine is faster.
      - smtbmc bitwuzla
      - 2, induction
      - pass, unbounded
-     - STORE_TIME
+     - 110 to 131 s a task at a load of about 35, timed out at 900 s at a load of about 57
    * - ``sched_latency``
      - N = 32
      - abc pdr
      - unbounded
      - pass, unbounded
-     - SCHED_TIME
+     - 29 s alone at a lighter load, 270 s alone at a load of about 57
    * - ``output_order``
      - N = 8, 128 beats
      - smtbmc bitwuzla
      - 5, induction
      - pass, unbounded
-     - OUTPUT_TIME
+     - 12 s alone at a lighter load, 239 s in the shared run
    * - ``flip_order``
      - N = 16
      - smtbmc yices
@@ -410,7 +413,8 @@ copy of the RTL under ``build/`` and running the same proof on it.
      - fails, ``a_no_overlapping_flips``
    * - ``flip_order``
      - a touched flag keeps only the update of the last clock
-     - TOUCHED_RESULT
+     - not finished, stopped after 14 minutes at depth 16 on the loaded
+       machine
 
 Not covered by the new proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

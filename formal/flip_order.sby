@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 17
-timeout 1500
+timeout 1800
 
 [engines]
 smtbmc yices

@@ -1,7 +1,7 @@
 [options]
 mode prove
 depth 5
-timeout 600
+timeout 1800
 
 [engines]
 smtbmc bitwuzla

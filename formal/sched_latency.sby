@@ -1,6 +1,6 @@
 [options]
 mode prove
-timeout 600
+timeout 1800
 
 [engines]
 abc pdr
