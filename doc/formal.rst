@@ -375,7 +375,7 @@ The store runs then hit their 900 s limit and ``sched_latency`` its former
      - smtbmc yices
      - 17, bounded
      - pass to depth 17
-     - FLIP_TIME
+     - 1,281 s in the shared run, 693 s of it building the model
 
 Faults planted in copies
 ~~~~~~~~~~~~~~~~~~~~~~~~

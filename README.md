@@ -108,9 +108,9 @@ clocks, so its latency is printed but not checked.
 | Component code against galois, m = 8 and 6 | passes | `make test` (`code_galois`) |
 | Combiner against a NumPy max-log demapper | passes | `make test` (`combiner_numpy`) |
 | Syndrome store invariant at 8 by 8 | proved by k-induction, one task per store, 110 to 131 s a task | `make formal` |
-| Drain starts a fixed 12 clocks after the completing write, scheduler at N = 32 | proved by abc pdr, SCHED_S s | `make formal` |
-| Output stage at N = 8: beats written and dropped by the specification's rules, passed once and in order, one `tlast` per frame, through backpressure, truncation and both resets | proved by k-induction (depth 5), OUTPUT_S s | `make formal` |
-| No position flipped twice by overlapping decodes or by two ports in one clock, commit arbiter and syndrome store at N = 16 | FLIP_RESULT | `make formal` |
+| Drain starts a fixed 12 clocks after the completing write, scheduler at N = 32 | proved by abc pdr, 29 to 270 s alone on a loaded machine | `make formal` |
+| Output stage at N = 8: beats written and dropped by the specification's rules, passed once and in order, one `tlast` per frame, through backpressure, truncation and both resets | proved by k-induction (depth 5), 12 to 239 s on a loaded machine | `make formal` |
+| No position flipped twice by overlapping decodes or by two ports in one clock, commit arbiter and syndrome store at N = 16 | passes a bounded run of depth 17 (decodes read up to 3 slots apart), 1,281 s on a loaded machine; see Known issues | `make formal` |
 | Line, branch and cover-point coverage of the N = 32 and unit runs | 99% of lines (444 of 449) and 99% of branches (738 of 743); 67 of 73 cover points hit, so the target fails | `make coverage` |
 | Mutants, 30 deliberate test bugs (m23 and m31 dropped, m32 drawn for m31) | run by hand and stopped before it finished: m01 to m04 were killed, m05 to m07 were still building, m14 stays waived | `make mutants` |
 
