@@ -290,11 +290,13 @@ module cfec_top_tb;
   endtask
 
   // RESETS
-  // Each reset ends with an APB access in the first clock after it.
+  // Each reset ends with an APB access in the first clock after it. The hold
+  // flag is written nonblocking, because the driver samples it at the same
+  // edge and a blocking write would let rst_n rise a clock early.
   task automatic datapath_reset();
-    datapath_hold = 1'b1;
+    datapath_hold <= 1'b1;
     repeat (RESET_CLOCKS) @(posedge clk);
-    datapath_hold = 1'b0;
+    datapath_hold <= 1'b0;
     @(posedge clk);
     check_status_access();
     stream_start_clock = clock_count;
@@ -672,7 +674,7 @@ module cfec_top_tb;
     check_id_access();
     check_build();
     program_case();
-    datapath_hold = 1'b0;
+    datapath_hold <= 1'b0;
     @(posedge clk);
     check_status_access();
     stream_start_clock = clock_count;

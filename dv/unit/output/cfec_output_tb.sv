@@ -67,8 +67,12 @@ module cfec_output_tb;
   endfunction
 
   // SINK
+  // While tready is held low the sink can still take an exact number of beats.
+  int pop_budget;
+
   always @(posedge clk) begin
-    if (sink_hold) m_axis_tready <= 1'b0;
+    if (sink_hold && pop_budget > 0 && m_axis_tvalid && m_axis_tready) pop_budget--;
+    if (sink_hold) m_axis_tready <= pop_budget > 0;
     else if (backpressure_percent > 0) m_axis_tready <= $urandom_range(99) >= backpressure_percent;
     else m_axis_tready <= 1'b1;
   end
@@ -280,6 +284,7 @@ module cfec_output_tb;
 
   initial begin
     int seed;
+    int fill_frames;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     payload = new();
@@ -289,6 +294,7 @@ module cfec_output_tb;
     rst_n = 1'b0;
     presetn = 1'b0;
     sink_hold = 1'b0;
+    pop_budget = 0;
     backpressure_percent = 0;
     three_core_percent = 30;
     repeat (4) @(posedge clk);
@@ -366,6 +372,24 @@ module cfec_output_tb;
     rst_n   <= 1'b1;
     presetn <= 1'b1;
     send_frames(3, 2);
+    drain_out();
+
+    // The FIFO is brought to 128 minus one frame with tready low, so that the
+    // next frame's last beat arrives with exactly one entry free
+    $display("last beat of a frame with one FIFO entry free");
+    three_core_percent = 0;
+    sink_hold = 1'b1;
+    fill_frames = (OUT_FIFO_DEPTH - 1) / BEATS_PER_FRAME;
+    send_frames(fill_frames, 0);
+    idle(8);
+    pop_budget = fill_frames * BEATS_PER_FRAME - (OUT_FIFO_DEPTH - BEATS_PER_FRAME);
+    wait (pop_budget == 0);
+    send_frames(1, 0);
+    idle(40);
+    if (fifo.queue.size() != OUT_FIFO_DEPTH) begin
+      fail($sformatf("%0d beats held after the last frame, expected %0d", fifo.queue.size(),
+                     OUT_FIFO_DEPTH));
+    end
     drain_out();
 
     // TOTALS
