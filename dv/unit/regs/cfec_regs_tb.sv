@@ -413,6 +413,8 @@ module cfec_regs_tb;
     release u_dut.u_dropped_beats.count;
     status.dropped_beats <= 8'd255;
     @(posedge clk);
+    status.dropped_beats <= 8'd7;
+    @(posedge clk);
     status.dropped_beats <= 8'd0;
     @(posedge clk);
     write_register(ADDR_CTRL, CTRL_SNAPSHOT);
