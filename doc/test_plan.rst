@@ -48,6 +48,9 @@ Testbenches
    * - ``cfec_decoder_tb``
      - decoder (scheduler, store, window, banks, arbiter)
      - C decoder model with the schedule, depth and drop rules
+   * - ``cfec_commit_arbiter_tb``
+     - commit arbiter
+     - slot-level reference of the four arbitration rules
    * - ``cfec_decoder_smoke_tb``
      - decoder
      - independent C braid encoder
@@ -71,6 +74,9 @@ Coverage
 Every N = 32 and unit test build of ``make test`` carries line and
 cover-point coverage, and every run writes its database. The full-size models
 are built without it, because their instrumented build takes over an hour.
+Note that the flip budget cannot be exceeded at N = 32, where a bank has
+four lanes of at most two flips each against a budget of 8, so
+``c_budget_drop`` is reached only by the full-size runs.
 ``make coverage`` runs no simulation. It merges the databases of the last
 ``make test`` and fails when a database is missing, older than the RTL or
 written by a test that failed. It writes an annotated copy of the sources to
@@ -243,6 +249,16 @@ The smoke test feeds blocks from an independent C braid encoder. The engine
 tests take every syndrome of the reduced code, and random ones of the full
 code, through the decision table.
 
+The arbiter testbench drives random candidates straight into the commit
+arbiter, with flip offsets drawn mostly from the tile of the read and of the
+next read, and random touched flags. Its reference applies the rules of
+Arbitration in the interface specification slot by slot and checks the
+granted decodes, their own and crossing updates, the flip ports, the W0 flag
+and the activity count. The crossing syndromes are left to the decoder tests.
+Phases go from sparse to dense candidates, with idle clocks between slots in
+one of them. The run fails unless every drop rule has fired, a late stale drop
+after a shift included, and at N = 128 a budget drop too.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 25 35
@@ -260,14 +276,15 @@ code, through the decision table.
      - ``c_reliable_reject``
    * - rule 1, stale drop by a touched entry, by the commit one slot earlier,
        and across a shift
-     - ``decoder_errors_n32``, ``decoder_long_n32``, ``decoder_errors_n128``
+     - ``decoder_errors_n32``, ``decoder_long_n32``, ``decoder_errors_n128``,
+       ``arbiter_n32``
      - ``c_stale_drop_touched``, ``c_stale_drop_last_commit``,
        ``c_stale_drop_across_shift``
    * - rule 2, flip budget
-     - ``decoder_errors_n32``, ``decoder_long_n128``
+     - ``decoder_long_n128``
      - ``c_budget_drop``
    * - rule 3, same-slot rule on the diagonal tile
-     - ``decoder_long_n32``, ``decoder_long_n128``
+     - ``decoder_long_n128``, ``arbiter_n32``
      - ``c_same_slot_drop``
    * - W0 flag after a bank 0 column-part flip
      - ``decoder_review_n32``
@@ -292,8 +309,11 @@ The output testbench drives drained blocks into the deframer and checks the
 port against a payload and FIFO reference. Its sequences are random
 backpressure, overflow with ``tready`` low, ``rst_n`` with ``tready`` low in
 mid-frame, ``rst_n`` with a full FIFO, ``presetn`` alone in mid-frame, a frame
-cut short by a frame start, blocks outside any frame, and both resets
-together.
+cut short by a frame start, blocks outside any frame, both resets together,
+and a frame whose last beat arrives with one FIFO entry free. For the last
+one the FIFO is filled with whole frames while ``tready`` is low, the sink
+then takes exactly enough beats to leave 128 minus one frame, and one more
+frame is sent.
 
 .. list-table::
    :header-rows: 1
@@ -320,6 +340,7 @@ together.
 
 The register testbench checks reset values, access types, byte strobes,
 unmapped addresses, the apply rules, interrupts, counters and ``presetn``.
+A counter is forced close to its largest value and then incremented past it.
 
 .. list-table::
    :header-rows: 1
@@ -403,13 +424,9 @@ counters at the end.
 Results
 -------
 
-The figures below come from one complete run of the unit tests. The
-top-level tests had a known issue at that time and were not in it, and four
-unit tests did not build (``ram``, ``ram_macros``, ``window_n32`` and
-``window_n128``). The window memory is still reached through the decoder
-tests. The figures are after the exclusions. A later run with the reduced
-top-level tests hit the reset, truncation and flag cover points of the top,
-but did not finish in time for this note.
+The figures below are from ``make coverage`` over one ``make test`` run of
+every N = 32 and unit test, after the exclusions. Every file reaches 100% of
+its points except these:
 
 .. list-table::
    :header-rows: 1
@@ -418,100 +435,26 @@ but did not finish in time for this note.
    * - File under ``rtl/``
      - Line points hit
      - Branch points hit
-   * - ``common/cfec_clock_gate.sv``
-     - 1 of 1 (100%)
-     - 2 of 2 (100%)
-   * - ``common/cfec_ram_1p.sv``
-     - 1 of 1 (100%)
-     - 4 of 4 (100%)
-   * - ``common/cfec_ram_1r1w.sv``
-     - 1 of 1 (100%)
-     - 5 of 6 (83%)
-   * - ``control/cfec_regs.sv``
-     - 28 of 28 (100%)
-     - 35 of 35 (100%)
-   * - ``control/cfec_regs_counter.sv``
-     - 6 of 7 (86%)
-     - 6 of 7 (86%)
-   * - ``decoder/cfec_bdd_engine.sv``
-     - 15 of 15 (100%)
-     - 37 of 37 (100%)
-   * - ``decoder/cfec_commit_arbiter.sv``
-     - 57 of 57 (100%)
-     - 61 of 61 (100%)
-   * - ``decoder/cfec_engine_bank.sv``
-     - 20 of 20 (100%)
-     - 27 of 27 (100%)
-   * - ``decoder/cfec_sched.sv``
-     - 11 of 11 (100%)
-     - 29 of 29 (100%)
-   * - ``decoder/cfec_synd_store.sv``
-     - 33 of 33 (100%)
-     - 30 of 30 (100%)
-   * - ``decoder/cfec_window.sv``
-     - 24 of 24 (100%)
-     - 46 of 46 (100%)
-   * - ``decoder/cfec_window_slot.sv``
-     - 25 of 25 (100%)
-     - 14 of 14 (100%)
-   * - ``decoder/cfec_window_xbar.sv``
-     - 12 of 12 (100%)
-     - 14 of 14 (100%)
-   * - ``front/cfec_aligner.sv``
-     - 50 of 50 (100%)
-     - 74 of 74 (100%)
-   * - ``front/cfec_combiner.sv``
-     - 25 of 25 (100%)
-     - 17 of 17 (100%)
-   * - ``front/cfec_deskew.sv``
-     - 6 of 6 (100%)
-     - 14 of 14 (100%)
    * - ``front/cfec_deskew_lane.sv``
      - 8 of 8 (100%)
      - 16 of 17 (94%)
    * - ``front/cfec_deskew_read.sv``
-     - 43 of 45 (96%)
-     - 104 of 106 (98%)
-   * - ``front/cfec_deskew_remap.sv``
-     - 7 of 7 (100%)
-     - 6 of 6 (100%)
-   * - ``front/cfec_interleaver.sv``
-     - 8 of 8 (100%)
-     - 31 of 31 (100%)
-   * - ``front/cfec_tracker.sv``
-     - 49 of 49 (100%)
-     - 74 of 74 (100%)
-   * - ``output/cfec_deframer.sv``
-     - 31 of 31 (100%)
-     - 55 of 55 (100%)
-   * - ``output/cfec_output_stage.sv``
-     - 13 of 13 (100%)
-     - 35 of 35 (100%)
+     - 46 of 47 (98%)
+     - 112 of 113 (99%)
    * - Total
-     - 474 of 477 (99%)
-     - 736 of 741 (99%)
+     - 446 of 447 (99.8%)
+     - 737 of 739 (99.7%)
 
-The points still missed are these:
+The points still missed are the age saturation of a deskew lane and the arm
+of the read side for a lane one frame ahead of it.
 
-- the read-during-write arm of ``cfec_ram_1r1w`` (``ram`` test);
-- counter saturation in ``cfec_regs_counter``, because ``regs`` forces the
-  count to exactly the largest value and never past it;
-- age saturation in ``cfec_deskew_lane``, a ``READ_MARGIN`` of zero and a lane
-  one frame ahead of the read side in ``cfec_deskew_read``.
+Of the 73 cover points, 71 were hit in that run. These were not:
 
-Of the 73 cover points, 57 were hit. These were not:
+- ``c_budget_drop``, which only the full-size decoder runs reach, and whose
+  models are built without coverage;
+- ``c_core_count_change_in_traffic``, whose test
+  ``top_qpsk_core_count_change_n32`` is a known issue and so does not count.
 
-- ``c_settings_change_in_lock``, which needs a modulation change while the
-  aligner is locked;
-- ``c_resync_request_with_rule``, which needs ``CTRL.RESYNC`` in the frame in
-  which an automatic rule also fires;
-- ``c_fifo_last_at_one_free``, which needs the last beat of a frame to arrive
-  with 127 beats in the FIFO;
-- the cover points of ``cfec_cover_top`` that only the newer top-level cases
-  reach (core death, swap, three cores, 16QAM and the mode change), whose run
-  was not finished, and ``c_core_count_change_in_traffic``, for which no case
-  exists.
-
-In that run no test simulated ``cfec_proof_top``, the harness of the proof
-build, so the script reported it as not run. The ``proof_n8`` test has since
-been added to the list.
+The APB access in the first clock after ``rst_n`` is reached since the top
+testbench writes its reset request with a nonblocking assignment, so that
+``rst_n`` rises in the clock of the first APB setup phase.

@@ -1,0 +1,198 @@
+// Slot-level reference of the arbitration rules and the random candidates.
+package cfec_arbiter_reference;
+  import cfec_pkg::*;
+
+  localparam int BANK_LANES = ENGINE_LANES;
+  localparam int READS = 3000;
+
+  typedef struct {
+    bit       valid;
+    bit       decoded;
+    synd_t    syndrome;
+    bit [1:0] flip_valid;
+    bit [1:0] row_part;
+    int       offset[2];
+  } lane_read_t;
+
+  typedef struct {
+    lane_read_t lane[BANKS][BANK_LANES];
+    bit [BANKS-1:0] bank_read;
+    bit touched[BANKS][BANK_LANES];
+    int slot_index;
+    int tile;
+    int base;  // store of pair 0
+    bit granted[BANKS][BANK_LANES];
+  } read_t;
+
+  class arbiter_model;
+    read_t reads[READS];
+
+    // Loop bounds are variables so that the simulator keeps the loops
+    int banks;
+    int lanes;
+    int ports;
+    int stale_early_drops;
+    int stale_late_drops;
+    int stale_shift_drops;
+    int budget_drops;
+    int same_slot_drops;
+
+    // STIMULUS
+    // Flip offsets are drawn mostly from the tile of this read and of the next
+    // one, where the same-slot rule and the late stale rule can meet them.
+    int valid_percent;
+    int row_percent;
+    int touched_percent;
+
+    function new();
+      banks = BANKS;
+      lanes = BANK_LANES;
+      ports = FLIP_PORTS;
+    endfunction
+
+    function int draw_offset(int tile);
+      int choice;
+      choice = $urandom_range(99);
+      if (choice < 40) return tile * BANK_LANES + $urandom_range(BANK_LANES - 1);
+      if (choice < 80) return ((tile + 1) % TILES) * BANK_LANES + $urandom_range(BANK_LANES - 1);
+      return $urandom_range(N - 1);
+    endfunction
+
+    function void draw_read(int number);
+      read_t read;
+      read.slot_index = number % ISSUE_SLOTS;
+      read.tile = number % TILES;
+      read.base = (number / ISSUE_SLOTS) % STORES;
+      for (int bank = 0; bank < banks; bank++) begin
+        read.bank_read[bank] = $urandom_range(99) < 90;
+        for (int lane = 0; lane < lanes; lane++) begin
+          lane_read_t decode;
+          decode.valid = $urandom_range(99) < valid_percent;
+          decode.decoded = decode.valid || $urandom_range(99) < 20;
+          decode.syndrome = synd_t'({$urandom(), $urandom()});
+          decode.flip_valid = '0;
+          decode.row_part = '0;
+          decode.offset = '{0, 0};
+          if (decode.valid) begin
+            decode.flip_valid = $urandom_range(99) < 70 ? 2'b11 : 2'b01;
+            for (int index = 0; index < 2; index++) begin
+              decode.row_part[index] = $urandom_range(99) < row_percent;
+              decode.offset[index] = draw_offset(read.tile);
+            end
+            if (decode.row_part[0] == decode.row_part[1] && decode.offset[0] == decode.offset[1]) begin
+              decode.offset[1] = (decode.offset[1] + 1) % N;
+            end
+          end
+          read.lane[bank][lane] = decode;
+          read.touched[bank][lane] = $urandom_range(99) < touched_percent;
+          read.granted[bank][lane] = 1'b0;
+        end
+      end
+      reads[number] = read;
+    endfunction
+
+    // REFERENCE
+    // Rule 1, late part: the granted decodes of the read one slot earlier land
+    // their crossing updates at the end of this read's slot t+9. Across a shift
+    // every pair has moved down one bank.
+    function bit hit_late(int number, int bank, int lane);
+      read_t earlier;
+      int entry;
+      bit after_shift;
+      if (number == 0) return 1'b0;
+      earlier = reads[number-1];
+      entry = reads[number].tile * BANK_LANES + lane;
+      after_shift = reads[number].slot_index == 0;
+      for (int source = 0; source < banks; source++) begin
+        for (int source_lane = 0; source_lane < lanes; source_lane++) begin
+          if (!earlier.granted[source][source_lane]) continue;
+          for (int index = 0; index < 2; index++) begin
+            int target;
+            if (!earlier.lane[source][source_lane].flip_valid[index]) continue;
+            if (earlier.lane[source][source_lane].offset[index] != entry) continue;
+            // Row part updates pair source+1, column part pair source-1
+            if (earlier.lane[source][source_lane].row_part[index]) target = source + 1;
+            else if (source == 0) continue;
+            else target = source - 1;
+            if (after_shift) target--;
+            if (target == bank) return 1'b1;
+          end
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    function void arbitrate(int number);
+      bit admitted[BANKS][BANK_LANES];
+      for (int bank = 0; bank < banks; bank++) begin
+        int row_used;
+        int column_used;
+        row_used = 0;
+        column_used = 0;
+        for (int lane = 0; lane < lanes; lane++) begin
+          lane_read_t decode;
+          int row_need;
+          int column_need;
+          decode = reads[number].lane[bank][lane];
+          admitted[bank][lane] = 1'b0;
+          if (!decode.valid || !reads[number].bank_read[bank]) continue;
+          if (reads[number].touched[bank][lane]) begin
+            stale_early_drops++;
+            continue;
+          end
+          if (hit_late(number, bank, lane)) begin
+            stale_late_drops++;
+            if (reads[number].slot_index == 0) stale_shift_drops++;
+            continue;
+          end
+          row_need = 0;
+          column_need = 0;
+          for (int index = 0; index < 2; index++) begin
+            if (decode.flip_valid[index] && decode.row_part[index]) row_need++;
+            if (decode.flip_valid[index] && !decode.row_part[index]) column_need++;
+          end
+          if (row_used + row_need > COMMIT_BUDGET || column_used + column_need > COMMIT_BUDGET) begin
+            budget_drops++;
+            continue;
+          end
+          row_used += row_need;
+          column_used += column_need;
+          admitted[bank][lane] = 1'b1;
+        end
+      end
+
+      // Rule 3 against the admitted decodes of the bank below
+      for (int bank = 0; bank < banks; bank++) begin
+        for (int upper = 0; upper < lanes; upper++) begin
+          bit kept;
+          int upper_entry;
+          kept = admitted[bank][upper];
+          upper_entry = reads[number].tile * BANK_LANES + upper;
+          if (kept && bank > 0) begin
+            for (int lower = 0; lower < lanes; lower++) begin
+              lane_read_t below;
+              lane_read_t above;
+              int lower_entry;
+              if (!admitted[bank-1][lower]) continue;
+              below = reads[number].lane[bank-1][lower];
+              above = reads[number].lane[bank][upper];
+              lower_entry = reads[number].tile * BANK_LANES + lower;
+              for (int index = 0; index < 2; index++) begin
+                if (below.flip_valid[index] && below.row_part[index] &&
+                    below.offset[index] == upper_entry)
+                  kept = 1'b0;
+                if (above.flip_valid[index] && !above.row_part[index] &&
+                    above.offset[index] == lower_entry)
+                  kept = 1'b0;
+              end
+            end
+            if (!kept) same_slot_drops++;
+          end
+          reads[number].granted[bank][upper] = kept;
+        end
+      end
+    endfunction
+
+  endclass
+
+endpackage
