@@ -111,7 +111,7 @@ clocks, so its latency is printed but not checked.
 | Drain starts a fixed 12 clocks after the completing write, scheduler at N = 32 | proved by abc pdr, 29 to 270 s alone on a loaded machine | `make formal` |
 | Output stage at N = 8: beats written and dropped by the specification's rules, passed once and in order, one `tlast` per frame, through backpressure, truncation and both resets | proved by k-induction (depth 5), 12 to 239 s on a loaded machine | `make formal` |
 | No position flipped twice by overlapping decodes or by two ports in one clock, commit arbiter and syndrome store at N = 16 | passes a bounded run of depth 17 (decodes read up to 3 slots apart), 1,281 s on a loaded machine; see Known issues | `make formal` |
-| Line, branch and cover-point coverage of the N = 32 and unit runs | 99% of lines (444 of 449) and 99% of branches (738 of 743); 67 of 73 cover points hit, so the target fails | `make coverage` |
+| Line, branch and cover-point coverage of the N = 32 and unit runs | 99.8% of lines (446 of 447) and 99.7% of branches (737 of 739); 71 of 73 cover points hit, so the target fails | `make coverage` |
 | Mutants, 30 deliberate test bugs (m23 and m31 dropped, m32 drawn for m31) | run by hand and stopped before it finished: m01 to m04 were killed, m05 to m07 were still building, m14 stays waived | `make mutants` |
 
 ## Synthesis
@@ -173,7 +173,7 @@ threads.
 | Synthesis of the tops not finished | `make synth SYN_BUILD=full SYN_TOP=cfec_top` has not been run, and the reduced top was stopped in technology mapping. No top has a cell count or timing yet, and the zero-flag path from the commit register through the store and the scheduler into the bank clock gates, the arbiter's budget scan and the path from `enh_strobe` to the load enables of the quantizer set are untimed. |
 | Layout covers one unit | `make pnr` is set up, but only the reduced engine bank has been laid out. The other units of `PNR_TOPS` have not been run. The gate-level checks (one top-level test on the synthesized reduced netlist, and an Icarus run from X through reset) do not exist yet. |
 | CI runs four of the six targets | `make coverage` fails (see Cover points), and `make mutants` was stopped after m01 to m04 (all killed) because each copy of the decoder test takes over 20 minutes to build at one compile job, so `.ci/run` runs `make lint elab test formal`. Its time has not been measured on a clean clone on eight cores or under two. `make test` took 60 minutes (79 tests from a cold build) on this 8-core machine with other builds running. |
-| Cover points | `make coverage` fails on 6 of the 73 cover points. Three arbiter drops (`c_budget_drop`, `c_same_slot_drop`, `c_stale_drop_across_shift`) happen only in the full-size decoder runs, whose models are now built without coverage because the instrumented build takes over an hour. `c_core_count_change_in_traffic` belongs to the failing core-count case. No stimulus yet reaches `c_fifo_last_at_one_free` (a sweep of the tready stall puts it near clock 1539 of `qpsk_backpressure_n32`), and `c_apb_after_datapath_reset` is missed because the testbench's blocking write of its hold flag races the APB driver. Coverage is therefore not in the CI command. |
+| Cover points | `make coverage` fails on 2 of the 73 cover points. `c_budget_drop` cannot be reached at N = 32, where a bank has four lanes of at most two flips against a budget of 8, and the full-size models that reach it are built without coverage. An arbiter unit test at N = 128 with coverage would reach it, but its model is about 55 MB of C++ and did not finish compiling in 45 minutes on the loaded machine. `c_core_count_change_in_traffic` belongs to the failing core-count case. Coverage is therefore not in the CI command. |
 | `make formal` not yet passed in one run | in the one run with the new proofs, all eleven runs were started at once on a machine at a load of about 57, and the eight store tasks and `sched_latency` ran out of time (900 s and 600 s). Each new proof passed alone or in that run, and `sched_latency` now has 1,800 s. |
 | Flip order proof bounded | `make formal` proves no double flip only to depth 17, which covers decodes read up to 3 slots apart. A k-induction gave no answer in six minutes. Reads 8 slots apart, where the next iteration clears the touched flag of the other parity, are checked in simulation only (Formal proofs, No bit flipped twice). |
 | Mutant m14 waived | survives the aligner test with resets just after an alignment word, and is not yet proved equivalent (reason in `mutants/table.tsv`). |
