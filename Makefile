@@ -30,7 +30,7 @@ TESTS ?=
 
 require = @command -v $(1) >/dev/null || { echo "error: $(1) not found on PATH" >&2; exit 1; }
 
-.PHONY: help lint elab test clean synth pnr formal coverage mutants sweep \
+.PHONY: help lint elab test clean synth gate pnr formal coverage mutants sweep \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
@@ -38,6 +38,7 @@ help:
 	@echo "make elab       Yosys elaboration of the full, reduced and proof builds, failing on latches, loops and bad drivers"
 	@echo "make test       every test in dv/tests.list, with coverage below full size (TESTS=\"names\" runs a subset)"
 	@echo "make synth      synthesis and timing of SYN_TOP in SYN_BUILD (default full cfec_top)"
+	@echo "make gate       reset from X in Icarus and one top-level test on the synthesized netlist of GATE_TOP (default cfec_top, reduced)"
 	@echo "make pnr        layout of the reduced build unit by unit (PNR_TOPS) in the OpenROAD flow"
 	@echo "make formal     SymbiYosys proofs"
 	@echo "make coverage   line, branch and cover-point coverage of the last make test"
@@ -89,6 +90,10 @@ SYN_TOP ?= cfec_top
 
 synth:
 	FLOW_HOME=$(FLOW_HOME) bash syn/run_synth.sh $(SYN_BUILD) $(SYN_TOP)
+
+# GATE LEVEL
+gate:
+	$(MAKE) --no-print-directory -k -f dv/gate/gate.mk FLOW_HOME=$(FLOW_HOME) gate
 
 # LAYOUT
 # Units of the reduced build that make pnr lays out one by one

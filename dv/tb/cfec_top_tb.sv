@@ -191,10 +191,12 @@ module cfec_top_tb;
 
   // ACTIVITY
   // The decoder's per-clock counts are read through the hierarchy, as a
-  // monitor only, over the traffic once the stream has settled.
+  // monitor only, over the traffic once the stream has settled. A netlist
+  // has no such hierarchy, so gate-level runs (CFEC_GATE) leave the probes out.
   longint activity_clocks;
   longint activity_decodes;
   longint activity_flips;
+`ifndef CFEC_GATE
   always @(posedge clk) begin
     if (model_open && rst_n && scoreboard.frames_done >= ACTIVITY_START_FRAMES &&
         clock_count < run_clocks) begin
@@ -203,6 +205,7 @@ module cfec_top_tb;
       activity_flips   <= activity_flips + longint'(u_dut.u_decoder.flip_writes);
     end
   end
+`endif
 
   // Watchdog
   always @(posedge clk) begin
