@@ -38,8 +38,11 @@ gate-x: inputs
 
 # TOP-LEVEL TEST
 # The testbench of the RTL top runs the netlist in its place. CFEC_GATE leaves
-# out the probes that read decoder counters through the hierarchy.
+# out the probes that read decoder counters through the hierarchy. The model
+# is compiled at -O0, because at -O2 its C++ takes about seven minutes per
+# 20,000 cells on two jobs, against about one minute.
 gate-test: inputs
 	$(MAKE) --no-print-directory -f dv/tb/top.mk run N=32 CASE=$(GATE_CASE) SEED=$(GATE_SEED) \
 		COVERAGE=0 TEST_NAME=gate_$(GATE_TOP) TEST_DEFINES=CFEC_GATE TEST_FLAGS=dv/gate/gate.vlt \
+		TEST_OPT=-O0 \
 		TOP_SV="-f dv/gate/cells_verilator.f -f rtl/cfec_macros.f $(abspath $(GATE_NETLIST))"
