@@ -79,6 +79,33 @@ module cfec_gate_top_x_tb;
 
   int errors;
   int first_known;
+  bit [6:0] unknown_seen;  // tvalid, tlast, tuser, tkeep, pready, pslverr, irq
+
+  function automatic bit [6:0] unknown_now();
+    return {
+      $isunknown(m_axis_tvalid),
+      $isunknown(m_axis_tlast),
+      $isunknown(m_axis_tuser),
+      $isunknown(m_axis_tkeep),
+      $isunknown(pready),
+      $isunknown(pslverr),
+      $isunknown(irq)
+    };
+  endfunction
+
+  function automatic string unknown_names(input bit [6:0] mask);
+    string names;
+    names = "";
+    if (mask[6]) names = {names, " tvalid"};
+    if (mask[5]) names = {names, " tlast"};
+    if (mask[4]) names = {names, " tuser"};
+    if (mask[3]) names = {names, " tkeep"};
+    if (mask[2]) names = {names, " pready"};
+    if (mask[1]) names = {names, " pslverr"};
+    if (mask[0]) names = {names, " irq"};
+    if (names.len() == 0) names = " none";
+    return names;
+  endfunction
 
   task automatic report(input string where);
     errors++;
@@ -95,6 +122,7 @@ module cfec_gate_top_x_tb;
   initial begin
     errors        = 0;
     first_known   = -1;
+    unknown_seen  = '0;
     rst_n         = 1'b0;
     presetn       = 1'b0;
     in_valid      = 1'b0;
@@ -126,12 +154,14 @@ module cfec_gate_top_x_tb;
       if (!$isunknown(control)) begin
         if (first_known < 0) first_known = clock;
       end else if (clock >= KNOWN_AFTER) begin
+        unknown_seen |= unknown_now();
         report($sformatf("clock %0d after reset, control output unknown", clock));
       end
     end
 
     $display("control outputs known from clock %0d after reset, checked from %0d for %0d clocks",
              first_known, KNOWN_AFTER, CHECK_CLOCKS);
+    $display("outputs unknown on a checked clock:%s", unknown_names(unknown_seen));
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
     $finish;
