@@ -109,6 +109,9 @@ clocks, so its latency is printed but not checked.
 | Syndrome store invariant at 8 by 8 | proved by k-induction, one task per store, 110 to 131 s a task | `make formal` |
 | Line, branch and cover-point coverage of the N = 32 and unit runs | 99% of lines (444 of 449) and 99% of branches (738 of 743); 67 of 73 cover points hit, so the target fails | `make coverage` |
 | Mutants, 30 deliberate test bugs (m23 and m31 dropped, m32 drawn for m31) | run by hand and stopped before it finished: m01 to m04 were killed, m05 to m07 were still building, m14 stays waived | `make mutants` |
+| Synthesized reduced top (N = 32, 20 engines) started from X in Icarus on the platform's cell models: both resets low for 16 clocks with idle inputs, then tvalid, tlast, tuser, tkeep, pready, pslverr and irq must be 0 or 1 on each of the 256 clocks from the release | fails: tvalid, tkeep, pready, pslverr and irq are known from the first clock after the release, tlast and tuser stay unknown on all 256 clocks (see Known issues). The run took 9 minutes and 5.0 GB, most of it in compilation | `make gate` |
+| Synthesized reduced top against the C model in Verilator, with the top-level testbench on `qpsk_noisy_n32` (seed 2) and without its decoder probes | not run to the end: the Verilator build of the netlist was stopped after 48 minutes in Verilator itself (see Known issues) | `make gate` |
+| Synthesized output stage (N = 32) started from X in Icarus, same reset sequence, its tready, stream and status outputs checked for 256 clocks | fails, tlast and tuser stay unknown on every clock (see Known issues) | `make gate GATE_TOP=cfec_output_stage` |
 
 ## Synthesis
 
@@ -167,10 +170,12 @@ threads.
 | Core-count change fails | after CORE_EN goes from four cores to three under traffic, `top_qpsk_core_count_change_n32` sees the ID_ALARM interrupt, frames 14 and 19 that differ from the model and 77 blocks counted uncorrectable against the model's 71. At full size (`top_qpsk_core_count_change_n128`) the deskew checker fires after the apply (a frame read starts while another is being read). The design fault has not been analysed yet. |
 | Blocks held through a software resynchronization | in the model, a resynchronization in clean traffic (`top_qpsk_resync_n128`) lets about six blocks leave unflagged about 330 clocks after their last input symbol. The specification's Latency section exempts them, but target 1 as the requirements state it is missed for them. |
 | Synthesis of the tops not finished | `make synth SYN_BUILD=full SYN_TOP=cfec_top` has not been run, and the reduced top was stopped in technology mapping. No top has a cell count or timing yet, and the zero-flag path from the commit register through the store and the scheduler into the bank clock gates, the arbiter's budget scan and the path from `enh_strobe` to the load enables of the quantizer set are untimed. |
-| Layout covers one unit | `make pnr` is set up, but only the reduced engine bank has been laid out. The other units of `PNR_TOPS` have not been run. The gate-level checks (one top-level test on the synthesized reduced netlist, and an Icarus run from X through reset) do not exist yet. |
+| Layout covers one unit | `make pnr` is set up, but only the reduced engine bank has been laid out. The other units of `PNR_TOPS` have not been run. |
 | Formal covers the store invariant only | the proofs of no double flip (commit arbiter and window), of fixed latency (scheduler) and of nothing lost or duplicated through the output stage are not written. |
 | CI runs four of the six targets | `make coverage` fails (see Cover points), and `make mutants` was stopped after m01 to m04 (all killed) because each copy of the decoder test takes over 20 minutes to build at one compile job, so `.ci/run` runs `make lint elab test formal`. Its time has not been measured on a clean clone on eight cores or under two. `make test` took 60 minutes (79 tests from a cold build) on this 8-core machine with other builds running. |
 | Cover points | `make coverage` fails on 6 of the 73 cover points. Three arbiter drops (`c_budget_drop`, `c_same_slot_drop`, `c_stale_drop_across_shift`) happen only in the full-size decoder runs, whose models are now built without coverage because the instrumented build takes over an hour. `c_core_count_change_in_traffic` belongs to the failing core-count case. No stimulus yet reaches `c_fifo_last_at_one_free` (a sweep of the tready stall puts it near clock 1539 of `qpsk_backpressure_n32`), and `c_apb_after_datapath_reset` is missed because the testbench's blocking write of its hold flag races the APB driver. Coverage is therefore not in the CI command. |
+| tlast and tuser unknown after reset | the output register of the output stage has no reset, so `m_axis_tlast` and `m_axis_tuser` stay unknown from the start until the first beat is loaded, while tvalid is low. The gate-level reset check fails on it. With the last and user fields of that register reset by presetn, the output stage netlist passes the check from the first clock after the release. |
+| Gate-level top test not finished | `make gate` builds the top-level testbench on the reduced top netlist (189,384 cells in 39 distinct modules) at -O0. Verilator alone ran for 48 minutes of wall time and 23 of CPU, at a load average near 50, and was stopped before it wrote the model because its memory had reached 8 GB on a shared machine. The build should get a machine of its own. The same flow on the RTL in place of the netlist passes `qpsk_noisy_n32`. |
 | Mutant m14 waived | survives the aligner test with resets just after an alignment word, and is not yet proved equivalent (reason in `mutants/table.tsv`). |
 | Threshold lag on a factor step | the factor strobed with a group sets the thresholds of the next group (Channel-quality tracker), so a step in the enhancement factor is quantized one group late, and two groups late after a group shorter than 8 valid clocks. At σ² = 1,024 a doubling of the factor marks wrong bits reliable at about 3e-5 for that group. Groups shorter than 16 valid clocks also bias E low, and repeated groups of fewer than 8 valid clocks never leave the reset set. Design review row R16. |
 | Fault state skipped after a short group | with `FAULT_EXIT` of 1, a core that is bad in one group only, followed by a group of fewer than 8 valid clocks, is never erased, because the kept set skips the fault state of that group. |
