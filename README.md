@@ -113,6 +113,9 @@ clocks, so its latency is printed but not checked.
 | No position flipped twice by overlapping decodes or by two ports in one clock, commit arbiter and syndrome store at N = 16 | passes a bounded run of depth 17 (decodes read up to 3 slots apart), 1,281 s on a loaded machine; see Known issues | `make formal` |
 | Line, branch and cover-point coverage of the N = 32 and unit runs | 99.8% of lines (446 of 447) and 99.7% of branches (737 of 739); 71 of 73 cover points hit, so the target fails | `make coverage` |
 | Mutants, 30 deliberate test bugs (m23 and m31 dropped, m32 drawn for m31) | run by hand and stopped before it finished: m01 to m04 were killed, m05 to m07 were still building, m14 stays waived | `make mutants` |
+| Synthesized reduced top (N = 32, 20 engines) started from X in Icarus on the platform's cell models: both resets low for 16 clocks with idle inputs, then tvalid, tlast, tuser, tkeep, pready, pslverr and irq must be 0 or 1 on each of the 256 clocks from the release | fails: tvalid, tkeep, pready, pslverr and irq are known from the first clock after the release, tlast and tuser stay unknown on all 256 clocks (see Known issues). The run took 9 minutes and 5.0 GB, most of it in compilation | `make gate` |
+| Synthesized reduced top against the C model in Verilator, with the top-level testbench on `qpsk_noisy_n32` (seed 2) and without its decoder probes | not run to the end: the Verilator build of the netlist was stopped after 48 minutes in Verilator itself (see Known issues) | `make gate` |
+| Synthesized output stage (N = 32) started from X in Icarus, same reset sequence, its tready, stream and status outputs checked for 256 clocks | fails, tlast and tuser stay unknown on every clock (see Known issues) | `make gate GATE_TOP=cfec_output_stage` |
 
 ## Synthesis
 
@@ -176,6 +179,12 @@ threads.
 | Cover points | `make coverage` fails on 2 of the 73 cover points. `c_budget_drop` cannot be reached at N = 32, where a bank has four lanes of at most two flips against a budget of 8, and the full-size models that reach it are built without coverage. An arbiter unit test at N = 128 with coverage would reach it, but its model is about 55 MB of C++ and did not finish compiling in 45 minutes on the loaded machine. `c_core_count_change_in_traffic` belongs to the failing core-count case. Coverage is therefore not in the CI command. |
 | `make formal` not yet passed in one run | in the one run with the new proofs, all eleven runs were started at once on a machine at a load of about 57, and the eight store tasks and `sched_latency` ran out of time (900 s and 600 s). Each new proof passed alone or in that run, and `sched_latency` now has 1,800 s. |
 | Flip order proof bounded | `make formal` proves no double flip only to depth 17, which covers decodes read up to 3 slots apart. A k-induction gave no answer in six minutes. Reads 8 slots apart, where the next iteration clears the touched flag of the other parity, are checked in simulation only (Formal proofs, No bit flipped twice). |
+| Layout covers one unit | `make pnr` is set up, but only the reduced engine bank has been laid out. The other units of `PNR_TOPS` have not been run. |
+| Formal covers the store invariant only | the proofs of no double flip (commit arbiter and window), of fixed latency (scheduler) and of nothing lost or duplicated through the output stage are not written. |
+| CI runs four of the six targets | `make coverage` fails (see Cover points), and `make mutants` was stopped after m01 to m04 (all killed) because each copy of the decoder test takes over 20 minutes to build at one compile job, so `.ci/run` runs `make lint elab test formal`. Its time has not been measured on a clean clone on eight cores or under two. `make test` took 60 minutes (79 tests from a cold build) on this 8-core machine with other builds running. |
+| Cover points | `make coverage` fails on 6 of the 73 cover points. Three arbiter drops (`c_budget_drop`, `c_same_slot_drop`, `c_stale_drop_across_shift`) happen only in the full-size decoder runs, whose models are now built without coverage because the instrumented build takes over an hour. `c_core_count_change_in_traffic` belongs to the failing core-count case. No stimulus yet reaches `c_fifo_last_at_one_free` (a sweep of the tready stall puts it near clock 1539 of `qpsk_backpressure_n32`), and `c_apb_after_datapath_reset` is missed because the testbench's blocking write of its hold flag races the APB driver. Coverage is therefore not in the CI command. |
+| tlast and tuser unknown after reset | the output register of the output stage has no reset, so `m_axis_tlast` and `m_axis_tuser` stay unknown from the start until the first beat is loaded, while tvalid is low. The gate-level reset check fails on it. With the last and user fields of that register reset by presetn, the output stage netlist passes the check from the first clock after the release. |
+| Gate-level top test not finished | `make gate` builds the top-level testbench on the reduced top netlist (189,384 cells in 39 distinct modules) at -O0. Verilator alone ran for 48 minutes of wall time and 23 of CPU, at a load average near 50, and was stopped before it wrote the model because its memory had reached 8 GB on a shared machine. The build should get a machine of its own. The same flow on the RTL in place of the netlist passes `qpsk_noisy_n32`. |
 | Mutant m14 waived | survives the aligner test with resets just after an alignment word, and is not yet proved equivalent (reason in `mutants/table.tsv`). |
 | Threshold lag on a factor step | the factor strobed with a group sets the thresholds of the next group (Channel-quality tracker), so a step in the enhancement factor is quantized one group late, and two groups late after a group shorter than 8 valid clocks. At σ² = 1,024 a doubling of the factor marks wrong bits reliable at about 3e-5 for that group. Groups shorter than 16 valid clocks also bias E low, and repeated groups of fewer than 8 valid clocks never leave the reset set. Design review row R16. |
 | Fault state skipped after a short group | with `FAULT_EXIT` of 1, a core that is bad in one group only, followed by a group of fewer than 8 valid clocks, is never erased, because the kept set skips the fault state of that group. |
