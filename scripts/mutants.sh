@@ -6,7 +6,7 @@ TABLE=mutants/table.tsv
 CI_LIST=mutants/ci.list
 WORK=build/mutants
 JOBS=${MUTANT_JOBS:-$(nproc)}
-BUILD_TIMEOUT=${MUTANT_BUILD_TIMEOUT:-1800}
+BUILD_TIMEOUT=${MUTANT_BUILD_TIMEOUT:-3600}
 TIMEOUT=${MUTANT_TIMEOUT:-600}
 EQY_TIMEOUT=${MUTANT_EQY_TIMEOUT:-1800}
 FREE_GB=${MUTANT_FREE_GB:-3}
@@ -161,7 +161,9 @@ run_one() {
 # named after it. The configuration reads the design from gold/ and the copy
 # with the fault from gate/.
 prove_one() {
-  local id=$1 folder=$WORK/$id.eqy tree=$WORK/$id outcome status
+  local id=$1 folder tree outcome status name config
+  folder=$WORK/$id.eqy
+  tree=$WORK/$id
   rm -rf "$tree" "$folder"
   copy_tree "$tree"
   mkdir -p "$folder"
@@ -174,13 +176,19 @@ prove_one() {
   else
     ln -s "$PWD" "$folder/gold"
     ln -s "$PWD/$tree" "$folder/gate"
-    (cd "$folder" && timeout "$EQY_TIMEOUT" eqy -j 2 -d run -f "$PWD/mutants/$id.eqy") \
+    config=$PWD/mutants/$id.eqy
+    (cd "$folder" && timeout "$EQY_TIMEOUT" eqy -j 2 -d run "$config") \
       >"$WORK/$id.log" 2>&1
-    status=$(cat "$folder/run/status" 2>/dev/null || echo "no status")
-    case $status in
-      PASS*) outcome="proved equivalent" ;;
-      *) outcome="not proved, eqy status $status" ;;
-    esac
+    # eqy leaves an empty file named after its outcome
+    status="no outcome"
+    for name in PASS FAIL UNKNOWN TIMEOUT ERROR; do
+      [[ -f $folder/run/$name ]] && status=$name
+    done
+    if [[ $status == PASS ]]; then
+      outcome="proved equivalent"
+    else
+      outcome="not proved, eqy outcome $status"
+    fi
   fi
   rm -rf "$tree"
   echo "$outcome" >"$WORK/$id.result"
