@@ -515,3 +515,46 @@ Of the 73 cover points, 57 were hit. These were not:
 In that run no test simulated ``cfec_proof_top``, the harness of the proof
 build, so the script reported it as not run. The ``proof_n8`` test has since
 been added to the list.
+
+Mutants
+-------
+
+A mutant is a one-line fault in a copy of the tree under ``build/mutants``,
+never in the design. ``mutants/table.tsv`` keeps every row drawn, with its file,
+line, class, old and new text, the test that must catch it and its state. The
+lines were drawn once with shuf from a fixed random source, across the units
+and half in control logic, and each fault comes from a fixed list of
+operators. Later draws only add rows. A row leaves the list run by
+``make mutants`` (``mutants/ci.list``) only when it does not build or its line
+is gone.
+
+``make mutants`` first builds and runs every test that the rows name in a
+clean copy of its own, and each of those runs must pass. Every row is then
+applied to a fresh copy, built once with the same settings and run against its
+test. Copies are built without coverage and at ``TEST_OPT=-O0``, which compiles
+the decoder models several times faster and keeps the longest test run (the
+proof harness) near 30 seconds of processor time. The compiler cache is shared,
+so a copy recompiles only the model files that its fault changes. Rows run four
+at a time with ``MUTANT_JOBS=4``.
+
+A row is killed only when its test stops on its own checks, an assertion or
+its cycle watchdog. A build error, a build time-out or a test time-out is never
+a kill. Each row is run against the smallest test that reaches its line: the
+unit test of its module, and a decoder case for the scheduler and the commit
+arbiter, which have no testbench of their own.
+
+A row that no test can kill is proved equivalent with eqy, and
+``make mutants`` proves it again on every run. At most two rows may be waived,
+each with a reason in the table.
+
+m14 sets ``full_1`` in the reset branch of the aligner. The forced value
+reaches the match pipeline two clocks after the reset, when ``valid_3`` is
+still low from the same reset, so neither the frame state nor the marker takes
+it, and no stimulus at the ports can show it. ``mutants/m14.eqy`` proves this
+with eqy over the aligner at N = 32. Every flop runs on one global clock in
+the proof, which covers the clock gate because the gate only removes edges.
+The valid, full and match pipelines are left unmatched, start at zero in both
+designs, and are proved by induction to depth 5 in the partitions that read
+them. As a check of the configuration, run on m15 (the ``full_1`` compare
+inverted outside reset) it finds the ``frame_offset`` partition not
+equivalent.
