@@ -108,7 +108,7 @@ clocks, so its latency is printed but not checked.
 | Combiner against a NumPy max-log demapper | passes | `make test` (`combiner_numpy`) |
 | Syndrome store invariant at 8 by 8 | proved by k-induction, one task per store, 110 to 131 s a task | `make formal` |
 | Line, branch and cover-point coverage of the N = 32 and unit runs | 99% of lines (444 of 449) and 99% of branches (738 of 743); 67 of 73 cover points hit, so the target fails | `make coverage` |
-| Mutants, 30 deliberate test bugs (m23, m31 and m32 dropped, m32 drawn for m31 and m33 for m32) | 25 killed by their tests and m14 proved equivalent with eqy (`mutants/m14.eqy`). m16 survived `combiner_n32`, m05 and m06 were not decided because their decoder copies ran past the 30-minute build time-out, and m32 did not build, so it was dropped and m33 drawn for it (see Known issues) | `make mutants` |
+| Mutants, 29 deliberate test bugs in `mutants/ci.list` (m23, m31 to m35 dropped) | 27 killed by their tests and m14 proved equivalent with eqy (`mutants/m14.eqy`). m16 survives `combiner_n32`. m05 and m06 were killed in a second run with a longer build time-out, after their decoder copies ran past 30 minutes in the first (see Known issues) | `make mutants` |
 
 ## Synthesis
 
@@ -171,7 +171,7 @@ threads.
 | Formal covers the store invariant only | the proofs of no double flip (commit arbiter and window), of fixed latency (scheduler) and of nothing lost or duplicated through the output stage are not written. |
 | CI runs four of the six targets | `make coverage` fails (see Cover points), and `make mutants` has not yet been added to `.ci/run`, which runs `make lint elab test formal`. One run of `make mutants` took 1 hour 29 minutes with `MUTANT_JOBS=4` on this 8-core machine at a load near 40 from other builds. A decoder copy took about 29 minutes to build there and a unit copy 2 to 13 minutes, while the compiler cache served every object but the one or two that the fault changes. Its time has not been measured on a clean clone on eight cores or under two. `make test` took 60 minutes (79 tests from a cold build) on this 8-core machine with other builds running. |
 | Cover points | `make coverage` fails on 6 of the 73 cover points. Three arbiter drops (`c_budget_drop`, `c_same_slot_drop`, `c_stale_drop_across_shift`) happen only in the full-size decoder runs, whose models are now built without coverage because the instrumented build takes over an hour. `c_core_count_change_in_traffic` belongs to the failing core-count case. No stimulus yet reaches `c_fifo_last_at_one_free` (a sweep of the tready stall puts it near clock 1539 of `qpsk_backpressure_n32`), and `c_apb_after_datapath_reset` is missed because the testbench's blocking write of its hold flag races the APB driver. Coverage is therefore not in the CI command. |
-| Mutants not yet caught | m16 (one more clock edge for a disabled combiner) survives `combiner_n32`, and no test that kills it or proof of equivalence exists yet. m05 and m06 (commit arbiter and budget lane) were not decided because their copies of the decoder test did not build within the time-out on the loaded machine. m33, drawn for the dropped m32, sits in the elaboration check of the interleaver gearbox like m23 and m32 and has not been run in `make mutants`. |
+| Mutants not yet caught | m16 (one more clock edge for a disabled combiner) survives `combiner_n32`, and no test that kills it or proof of equivalence exists yet. m32 did not build, and the three rows drawn for it (m33 to m35) all fell in the elaboration check of the interleaver gearbox and did not build either, so the CI list holds 29 rows. The draw script still picks lines in functions that only run at elaboration. |
 | Threshold lag on a factor step | the factor strobed with a group sets the thresholds of the next group (Channel-quality tracker), so a step in the enhancement factor is quantized one group late, and two groups late after a group shorter than 8 valid clocks. At σ² = 1,024 a doubling of the factor marks wrong bits reliable at about 3e-5 for that group. Groups shorter than 16 valid clocks also bias E low, and repeated groups of fewer than 8 valid clocks never leave the reset set. Design review row R16. |
 | Fault state skipped after a short group | with `FAULT_EXIT` of 1, a core that is bad in one group only, followed by a group of fewer than 8 valid clocks, is never erased, because the kept set skips the fault state of that group. |
 | Front-end depth | the specification's 7-clock depth from the sample ports to the deskew read side, which places an apply in the sample stream, was taken from the design when the mode-change cases were brought to agree. |
