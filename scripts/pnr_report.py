@@ -20,6 +20,18 @@ def metric(values, key):
     return values[key]
 
 
+def run_cost(run):
+    path = run / "time.txt"
+    if not path.is_file():
+        raise ValueError(f"{path} is missing")
+    text = path.read_text()
+    elapsed = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)", text)
+    memory = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
+    if not elapsed or not memory:
+        raise ValueError(f"{path} has no run time or peak memory")
+    return elapsed[1].split(".")[0], int(memory[1]) / 1e6
+
+
 def figures(run):
     logs = list(run.glob("logs/asap7/*/base"))
     reports = list(run.glob("reports/asap7/*/base"))
@@ -43,7 +55,10 @@ def figures(run):
     if not found:
         raise ValueError(f"{summary} has no unrouted net count")
 
+    elapsed, memory = run_cost(run)
     return {
+        "elapsed": elapsed,
+        "memory": memory,
         "cells": int(metric(finish, "finish__design__instance__count__stdcell")),
         "macros": int(metric(finish, "finish__design__instance__count__macros")),
         "area": float(metric(finish, "finish__design__instance__area")),
@@ -61,7 +76,7 @@ def main():
 
     header = ["block", "cells", "macros", "area um2", "util"]
     header += [f"{corner} {kind}" for corner in CORNERS for kind in ("setup", "hold")]
-    header += ["DRC", "unrouted", "result"]
+    header += ["DRC", "unrouted", "time", "GB", "result"]
     print("  ".join(f"{name:>10}" for name in header))
 
     failed = 0
@@ -78,7 +93,8 @@ def main():
                f"{values['utilization']:.2f}"]
         for corner in CORNERS:
             row += [f"{slack:.1f}" for slack in values["slacks"][corner]]
-        row += [values["drc"], values["unrouted"], "pass" if clean else "FAIL"]
+        row += [values["drc"], values["unrouted"], values["elapsed"], f"{values['memory']:.1f}",
+                "pass" if clean else "FAIL"]
         print("  ".join(f"{str(field):>10}" for field in row))
         failed += not clean
 
