@@ -50,5 +50,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export MACRO_PLACE_HALO = 2 2
 
+# PINS
+# The window crossbar has about 6,500 ports on a die of 2,000 um2, twice what
+# M4 and M5 hold at two tracks apart. Pins go on M4 to M7, one track apart.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # Other builds share the machine, so the flow gets at most four threads.
 export NUM_CORES := $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
