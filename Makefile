@@ -91,8 +91,9 @@ synth:
 	FLOW_HOME=$(FLOW_HOME) bash syn/run_synth.sh $(SYN_BUILD) $(SYN_TOP)
 
 # LAYOUT
-# Units of the reduced build that make pnr lays out one by one
-PNR_TOPS ?= cfec_engine_bank cfec_window_slot cfec_window_xbar cfec_synd_store \
+# Units of the reduced build that make pnr lays out one by one. The window and
+# the syndrome store are past 40,000 cells, so their slots and the crossbar go alone.
+PNR_TOPS ?= cfec_engine_bank cfec_window_slot cfec_window_xbar cfec_synd_store_slot \
 	cfec_commit_arbiter cfec_sched cfec_combiner cfec_tracker cfec_aligner cfec_deskew \
 	cfec_interleaver cfec_deframer cfec_output_stage cfec_regs
 export PNR_TOPS
