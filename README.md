@@ -141,24 +141,55 @@ yet.
 
 ## Layout
 
-`make pnr` lays out units of the reduced build (N = 32, 20 engines) one by one
-with the stock flow, from the same config and SDC, because the reduced top is
-far past 40,000 cells. Each routed block is timed at both corners with the
-extracted parasitics, and `scripts/pnr_report.py` prints cells, area,
-utilization, worst setup and hold slack per corner, router DRC count and
-unrouted nets, failing on a missing report. `make pnr PNR_TOPS="<modules>"`
+`make pnr` lays out the reduced build (N = 32, 20 engines) with the stock flow
+on ASAP7, one unit at a time, from the same config and SDC as `make synth`.
+The reduced top is about 510,000 cells, so it is never laid out whole. A unit
+that repeats is laid out once and stands for its copies. The window and the
+syndrome store are past 40,000 cells on their own, so each goes as its slot
+module, and the window also as its crossbar. `make pnr PNR_TOPS="<modules>"`
 names the blocks.
+
+| Unit | Copies | Cells in the reduced top | Laid out as |
+|---|---|---|---|
+| LLR combiner | 4 | 2,652 each | `cfec_combiner`, whole |
+| Channel-quality tracker | 1 | 39,050 | `cfec_tracker`, whole |
+| Frame aligner | 4 | 5,491 each | `cfec_aligner`, whole |
+| Deskew | 1 | 10,183 and 4 register-file macros | `cfec_deskew`, whole |
+| Interleaver | 1 | 2,541 | `cfec_interleaver`, whole |
+| Window memory | 1 | 165,253 | `cfec_window_slot` (8 copies of 10,554) and `cfec_window_xbar` (19,644). The other 61,177 cells are not laid out (Known issues). |
+| Syndrome store | 1 | 176,053 | `cfec_synd_store_slot` (8 copies of 21,232). The other 6,197 cells are not laid out (Known issues). |
+| Engine bank | 5 | 7,592 each | `cfec_engine_bank`, whole |
+| Commit arbiter | 1 | 23,819 | `cfec_commit_arbiter`, whole |
+| Scheduler | 1 | 908 | `cfec_sched`, whole |
+| Deframer | 1 | 5,124 | `cfec_deframer`, whole |
+| Output stage | 1 | 995 and 2 register-file macros | `cfec_output_stage`, whole |
+| Registers | 1 | 15,279 | `cfec_regs`, whole |
+
+The cell counts are from `make synth SYN_BUILD=reduced SYN_TOP=cfec_top`,
+except the output stage, which is from `make synth SYN_BUILD=reduced
+SYN_TOP=cfec_output_stage`.
+
+Each routed block is timed at both corners with propagated clocks and the
+extracted parasitics. `scripts/pnr_report.py` prints the figures below for
+every run and fails on a missing report, a router DRC violation, an unrouted
+net or a negative slack.
 
 | Block | Cells | Area | Utilization | Setup slack WC / BC | Hold slack WC / BC | DRC | Unrouted | Run time / memory |
 |---|---|---|---|---|---|---|---|---|
-| `cfec_engine_bank` (4 engines) | 7,932 | 1,006 um² | 42% | +1,166.8 / +1,466.6 ps | +19.3 / +8.2 ps | 0 | 0 | 2:54 / 3.0 GB |
+| `cfec_engine_bank` | 7,932 | 1,006 um² | 42% | +1,166.8 / +1,466.6 ps | +19.3 / +8.2 ps | 0 | 0 | 2:54 / 3.0 GB |
 
-The engine bank is the only block laid out so far, so the reduced build as a
-whole has not been through the flow. Its run was started by hand with the
-same flow call, timing step and report script that `make pnr
-PNR_TOPS=cfec_engine_bank` uses, before that target existed. It took 2 hours
-54 minutes on a machine loaded by other builds, with the flow held to two
-threads.
+Every row was measured with `make pnr PNR_TOPS=<block>`, except the engine
+bank, which was started by hand with the same flow call, timing step and
+report script before that target existed. We run two layouts at a time with
+four flow threads each, beside other builds, so the run times are those of a
+loaded machine.
+
+The pins of a block may use M4 to M7, one track apart, because the crossbar
+has about 6,500 ports on 2,000 um². The engine bank and the window slot were
+placed before that setting and before the minimum input delay was raised from
+20 ps to 250 ps, so their pins are on M4 and M5 only and their input hold
+paths were repaired against the smaller delay. That check is stricter than the
+current one, and setup does not depend on either change.
 
 ## Known issues
 
@@ -167,7 +198,9 @@ threads.
 | Core-count change fails | after CORE_EN goes from four cores to three under traffic, `top_qpsk_core_count_change_n32` sees the ID_ALARM interrupt, frames 14 and 19 that differ from the model and 77 blocks counted uncorrectable against the model's 71. At full size (`top_qpsk_core_count_change_n128`) the deskew checker fires after the apply (a frame read starts while another is being read). The design fault has not been analysed yet. |
 | Blocks held through a software resynchronization | in the model, a resynchronization in clean traffic (`top_qpsk_resync_n128`) lets about six blocks leave unflagged about 330 clocks after their last input symbol. The specification's Latency section exempts them, but target 1 as the requirements state it is missed for them. |
 | Synthesis of the tops not finished | `make synth SYN_BUILD=full SYN_TOP=cfec_top` has not been run, and the reduced top was stopped in technology mapping. No top has a cell count or timing yet, and the zero-flag path from the commit register through the store and the scheduler into the bank clock gates, the arbiter's budget scan and the path from `enh_strobe` to the load enables of the quantizer set are untimed. |
-| Layout covers one unit | `make pnr` is set up, but only the reduced engine bank has been laid out. The other units of `PNR_TOPS` have not been run. The gate-level checks (one top-level test on the synthesized reduced netlist, and an Icarus run from X through reset) do not exist yet. |
+| Layout of the reduced build not finished | of the blocks in `PNR_TOPS`, only the engine bank has been laid out clean so far (Layout). The other runs are listed there with their state. The gate-level checks (one top-level test on the synthesized reduced netlist, and an Icarus run from X through reset) do not exist yet. |
+| Window and store remainders not laid out | the window's own logic (61,177 cells) and the store's own logic (6,197 cells) sit in the window and store modules beside their slots, so no block of `PNR_TOPS` holds them. In the window they are mostly the hard-decision banks and the hold buffer, which at N = 32 are flop arrays of about 53,000 cells behind the RAM wrappers, and in the store the fill contributions, the store decode and the bank read selects. They need modules of their own, each under 40,000 cells, to be laid out. |
+| Port budgets between units | every block is timed with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The window crossbar is combinational between the commit arbiter's flip ports and the slots' flip rows, so a path through the three is timed only at the top. `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` puts that path (arbiter `pending` to a slot's flip state) at -1,415 ps at WC before placement, of which 2.2 ns is the unbuffered flip-tile net with 1,184 loads, so its slack after buffering is not known. |
 | Formal covers the store invariant only | the proofs of no double flip (commit arbiter and window), of fixed latency (scheduler) and of nothing lost or duplicated through the output stage are not written. |
 | CI runs four of the six targets | `make coverage` fails (see Cover points), and `make mutants` was stopped after m01 to m04 (all killed) because each copy of the decoder test takes over 20 minutes to build at one compile job, so `.ci/run` runs `make lint elab test formal`. Its time has not been measured on a clean clone on eight cores or under two. `make test` took 60 minutes (79 tests from a cold build) on this 8-core machine with other builds running. |
 | Cover points | `make coverage` fails on 6 of the 73 cover points. Three arbiter drops (`c_budget_drop`, `c_same_slot_drop`, `c_stale_drop_across_shift`) happen only in the full-size decoder runs, whose models are now built without coverage because the instrumented build takes over an hour. `c_core_count_change_in_traffic` belongs to the failing core-count case. No stimulus yet reaches `c_fifo_last_at_one_free` (a sweep of the tready stall puts it near clock 1539 of `qpsk_backpressure_n32`), and `c_apb_after_datapath_reset` is missed because the testbench's blocking write of its hold flag races the APB driver. Coverage is therefore not in the CI command. |
