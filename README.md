@@ -186,10 +186,23 @@ loaded machine.
 
 The pins of a block may use M4 to M7, one track apart, because the crossbar
 has about 6,500 ports on 2,000 um². The engine bank and the window slot were
-placed before that setting and before the minimum input delay was raised from
-20 ps to 250 ps, so their pins are on M4 and M5 only and their input hold
-paths were repaired against the smaller delay. That check is stricter than the
-current one, and setup does not depend on either change.
+placed before that setting, so their pins are on M4 and M5 only. Those two and
+the aligner were synthesized while the minimum input delay was 20 ps rather
+than 250 ps, so their input hold paths were repaired against the smaller
+delay, which is the stricter check. Setup depends on neither change.
+
+The blocks not yet in the table stand as follows:
+
+- `cfec_window_xbar` failed in pin placement (6,521 ports against 2,980
+  positions on M4 and M5) and is queued again with the current pin setting.
+- `cfec_combiner` failed in clock tree synthesis. Its 248 input paths missed
+  hold by up to 210 ps at WC against the 20 ps minimum input delay, and the
+  repair stopped at the flow's buffer limit. It is queued again with the
+  current SDC, under which the same clock tree step finds no hold violation.
+- `cfec_window_slot` and `cfec_aligner` are running.
+- `cfec_commit_arbiter`, `cfec_sched`, `cfec_deframer`, `cfec_regs`,
+  `cfec_output_stage` and `cfec_tracker` wait behind them, and
+  `cfec_interleaver`, `cfec_deskew` and `cfec_synd_store_slot` are queued.
 
 ## Known issues
 
