@@ -166,8 +166,8 @@ names the blocks.
 | Registers | 1 | 15,279 | `cfec_regs`, whole |
 
 The cell counts are from `make synth SYN_BUILD=reduced SYN_TOP=cfec_top`,
-except the output stage, which is from `make synth SYN_BUILD=reduced
-SYN_TOP=cfec_output_stage`.
+except that of the output stage. It and the macro counts are from the unit's
+own run, `make synth SYN_BUILD=reduced SYN_TOP=<unit>`.
 
 Each routed block is timed at both corners with propagated clocks and the
 extracted parasitics. `scripts/pnr_report.py` prints the figures below for
