@@ -26,6 +26,7 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports --unroll-limit=1000000
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
+export SYNTH_CANONICALIZE_TCL = $(SYN_ROOT)/syn/dedup_modules.tcl
 export ADDER_MAP_FILE =
 
 # The memory check also counts constant tables. It is raised to the engine's
