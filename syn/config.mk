@@ -27,6 +27,11 @@ export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports --unroll-limit=1000000
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_CANONICALIZE_TCL = $(SYN_ROOT)/syn/dedup_modules.tcl
+
+# A store entry and a flip row are below the flow's keep size, but mapping them
+# once rather than inside every store and slot keeps ABC off the wide XOR
+# sums, where its choice computation takes tens of minutes per store.
+export SYNTH_KEEP_MODULES = cfec_synd_store_entry cfec_window_flip_row
 export ADDER_MAP_FILE =
 
 # The memory check also counts constant tables. It is raised to the engine's

@@ -8,27 +8,35 @@ AUTO_NAME = re.compile(r"\$[^\s]*\d[^\s]*")
 
 
 def split_modules(text):
+    # Module attributes precede their module line, so they travel with it.
     head, modules, order = [], {}, []
+    pending = []
     current = None
     for line in text.splitlines(keepends=True):
-        if line.startswith("module "):
-            current = line.split()[1]
-            order.append(current)
-            modules[current] = [line]
-        elif current is not None:
+        if current is not None:
             modules[current].append(line)
             if line.rstrip("\n") == "end":
                 current = None
+        elif line.startswith("attribute "):
+            pending.append(line)
+        elif line.startswith("module "):
+            current = line.split()[1]
+            order.append(current)
+            modules[current] = pending + [line]
+            pending = []
         else:
-            head.append(line)
+            head.extend(pending + [line])
+            pending = []
     return head, modules, order
 
 
 def signature(lines):
     names = {}
     out = []
-    for line in lines[1:]:
+    for line in lines:
         stripped = line.strip()
+        if stripped.startswith("module "):
+            continue
         if stripped.startswith("attribute "):
             continue
         words = stripped.split()
@@ -82,9 +90,10 @@ def main():
         if len(names) == 1 and names[0] != base:
             renames[names[0]] = base
     for old, new in renames.items():
-        lines = modules.pop(old)
-        lines[0] = lines[0].replace(old, new, 1)
-        modules[new] = lines
+        modules[new] = [
+            line.replace(old, new, 1) if line.startswith("module ") else line
+            for line in modules.pop(old)
+        ]
     order = [renames.get(name, name) for name in order]
     retype(modules, renames)
 
