@@ -55,8 +55,15 @@ done
   awk -f "$root/syn/module_cells.awk" "$stat" | sort -k4,4nr
   echo
   echo "Memory macros"
-  grep -oE "^\s*(fakeram7|fakeregfile)_[0-9x]+ " results/$variant/1_2_yosys.v | sort | uniq -c \
-    | awk '{ printf "  %6d %s\n", $1, $2 } END { if (NR == 0) print "  none" }'
+  # A module shared by several instances holds its macros once in the netlist,
+  # so they are counted from the totals of the whole design.
+  if grep -q "^=== design hierarchy ===" "$stat"; then
+    totals=$(sed -n '/^=== design hierarchy ===/,$p' "$stat")
+  else
+    totals=$(cat "$stat")
+  fi
+  echo "$totals" | awk '$3 ~ /^(fakeram7|fakeregfile)_[0-9x]+$/ { printf "  %6d %s\n", $1, $3; found = 1 }
+    END { if (!found) print "  none" }'
   echo
   echo "Timing after synthesis, no placement, ideal clock"
   sed 's/^/  /' "$timing"
