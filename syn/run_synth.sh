@@ -37,10 +37,19 @@ if [ "$status" -ne 0 ]; then
   exit 1
 fi
 
+# NAMED PATHS
+"${flow[@]}" run RUN_SCRIPT="$root/syn/report_paths.tcl" RUN_LOG_NAME_STEM=1_4_paths \
+  2>&1 | tee paths.log || status=$?
+if [ "$status" -ne 0 ]; then
+  echo "error: the path report exited with status $status" >&2
+  exit 1
+fi
+
 # SUMMARY
 stat=reports/$variant/synth_stat.txt
 timing=reports/$variant/syn_timing_summary.txt
-for report in "$stat" "$timing" reports/$variant/syn_timing_WC.rpt reports/$variant/syn_timing_BC.rpt; do
+paths=reports/$variant/syn_paths_summary.txt
+for report in "$stat" "$timing" "$paths" reports/$variant/syn_timing_WC.rpt reports/$variant/syn_timing_BC.rpt; do
   test -s "$report" || { echo "error: $report is missing" >&2; exit 1; }
 done
 
@@ -67,6 +76,9 @@ done
   echo
   echo "Timing after synthesis, no placement, ideal clock"
   sed 's/^/  /' "$timing"
+  echo
+  echo "Named paths, from registers unless a port is named"
+  sed 's/^/  /' "$paths"
 } >summary.txt
 
 cat summary.txt

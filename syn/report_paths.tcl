@@ -1,0 +1,60 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+# NAMED PATHS
+# Each entry is a label and the report_checks arguments that select the path.
+# Names follow the flattened instance paths of the synthesized top. Paths start
+# at registers, because the resets are unbuffered until placement.
+proc cells_named {pattern} {
+  return [get_cells -quiet $pattern]
+}
+
+proc gate_enables {pattern} {
+  set pins {}
+  foreach cell [get_cells -quiet $pattern] {
+    lappend pins {*}[get_pins -quiet -of_objects $cell -filter "direction == input"]
+  }
+  return $pins
+}
+
+set registers [all_registers]
+set paths [list \
+  "store zero flags to bank clock gates" \
+    [list -from $registers -to [gate_enables {u_decoder.g_bank*u_bank/u_clock_gate.u_cell}]] \
+  "store zero flags to scheduler state" \
+    [list -from $registers -to [cells_named {u_decoder.u_sched/gated*}]] \
+  "store read selects" \
+    [list -from $registers -to [cells_named {u_decoder.u_store/read_syndromes*}]] \
+  "arbiter budget scan" \
+    [list -from $registers -to [cells_named {u_decoder.u_arbiter/committed*}]] \
+  "deframer payload shift" \
+    [list -from $registers -to [cells_named {u_deframer/packed_bits*}]] \
+  "enh_strobe to quantizer set loads" \
+    [list -from [get_ports -quiet enh_strobe] -to [cells_named {u_tracker/*threshold*}]] \
+]
+
+set report_dir $::env(REPORTS_DIR)
+set summary [open $report_dir/syn_paths_summary.txt w]
+foreach corner $::env(CORNERS) {
+  set report [open $report_dir/syn_paths_$corner.rpt w]
+  close $report
+  foreach {label selection} $paths {
+    if {[llength [lindex $selection 1]] == 0 || [llength [lindex $selection 3]] == 0} {
+      puts $summary [format "%-3s %-36s no such cells" $corner $label]
+      continue
+    }
+    set found [find_timing_paths -scenes $corner -path_delay max {*}$selection]
+    if {[llength $found] == 0} {
+      puts $summary [format "%-3s %-36s no path" $corner $label]
+      continue
+    }
+    set path [lindex $found 0]
+    puts $summary [format "%-3s %-36s %9.1f ps  %s -> %s" $corner $label \
+      [get_property $path slack] \
+      [get_full_name [get_property $path startpoint]] \
+      [get_full_name [get_property $path endpoint]]]
+    report_checks -scenes $corner -path_delay max {*}$selection \
+      -fields {fanout cap slew} -digits 1 >> $report_dir/syn_paths_$corner.rpt
+  }
+}
+close $summary
