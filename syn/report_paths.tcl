@@ -3,8 +3,9 @@ load_design 1_synth.odb 1_synth.sdc
 
 # NAMED PATHS
 # Each entry is a label and the report_checks arguments that select the path.
-# Names follow the flattened instance paths of the synthesized top. Paths start
-# at registers, because the resets are unbuffered until placement.
+# Names follow the flattened instance paths of the synthesized top. Paths that
+# the resets would hide start at the commit and select registers of the
+# arbiter, because the resets are unbuffered until placement.
 proc cells_named {pattern} {
   return [get_cells -quiet $pattern]
 }
@@ -17,18 +18,19 @@ proc gate_enables {pattern} {
   return $pins
 }
 
-set registers [all_registers]
+set commit_registers [cells_named {u_decoder.u_arbiter/commit*}]
+set select_registers [cells_named {u_decoder.u_arbiter/select*}]
 set paths [list \
   "store zero flags to bank clock gates" \
-    [list -from $registers -to [gate_enables {u_decoder.g_bank*u_bank/u_clock_gate.u_cell}]] \
+    [list -from $commit_registers -to [gate_enables {u_decoder.g_bank*u_bank/u_clock_gate.u_cell}]] \
   "store zero flags to scheduler state" \
-    [list -from $registers -to [cells_named {u_decoder.u_sched/gated*}]] \
+    [list -from $commit_registers -to [cells_named {u_decoder.u_sched/gated*}]] \
   "store read selects" \
-    [list -from $registers -to [cells_named {u_decoder.u_store/read_syndromes*}]] \
+    [list -to [cells_named {u_decoder.u_store/read_syndromes*}]] \
   "arbiter budget scan" \
-    [list -from $registers -to [cells_named {u_decoder.u_arbiter/committed*}]] \
+    [list -from $select_registers -to [cells_named {u_decoder.u_arbiter/committed*}]] \
   "deframer payload shift" \
-    [list -from $registers -to [cells_named {u_deframer/packed_bits*}]] \
+    [list -to [cells_named {u_deframer/packed_bits*}]] \
   "enh_strobe to quantizer set loads" \
     [list -from [get_ports -quiet enh_strobe] -to [cells_named {u_tracker/*threshold*}]] \
 ]
@@ -39,7 +41,7 @@ foreach corner $::env(CORNERS) {
   set report [open $report_dir/syn_paths_$corner.rpt w]
   close $report
   foreach {label selection} $paths {
-    if {[llength [lindex $selection 1]] == 0 || [llength [lindex $selection 3]] == 0} {
+    if {[llength [lindex $selection 1]] == 0 || [llength [lindex $selection end]] == 0} {
       puts $summary [format "%-3s %-36s no such cells" $corner $label]
       continue
     }
