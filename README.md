@@ -124,20 +124,90 @@ scan per bank, one aligner cell per offset), and wide selects are trees.
 ASAP7 through synthesis and times the netlist at the WC and BC corners with
 one config (`syn/config.mk`) and one SDC (`syn/constraints.sdc`, 2.5 ns, min
 and max delays on every port, no exceptions). Slacks are after synthesis, with
-ideal clocks and no wire load.
+ideal clocks and no wire load, and the run also reports the named paths below.
 
-| Run | Cells | Worst setup slack WC / BC | Time / memory |
+yosys-slang elaborates every instance as a module of its own when the
+hierarchy is kept, so the flow used to map each store, window slot and engine
+on its own. Before synthesis, `syn/dedup_modules.py` merges the modules whose
+bodies are identical, which leaves one store slot, one window slot and one
+engine. A store entry and a window flip row are kept as modules of their own
+(`SYNTH_KEEP_MODULES`). Flattened into the store slot, the 32 entries form
+a 22,600-gate network of 17-way XOR sums of masked syndromes. ABC's speed
+script spends most of its time there in the choice computation (its first
+`&dch` on one slot had not finished after 9 minutes, while mapping without
+choices took 69 seconds), and the earlier run took about 18 minutes per slot.
+
+| Run | Cells | Memory macros | Worst setup slack WC / BC | Time / peak memory |
+|---|---|---|---|---|
+| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` | 509,725 | 6 fakeregfile_128x64 | -1,414.9 / +736.2 ps | 23:36 / 1.5 GB |
+| `make synth SYN_BUILD=full SYN_TOP=cfec_top` | not finished | | | stopped after 57 minutes, before technology mapping (2.4 GB peak) |
+| `make synth SYN_BUILD=full SYN_TOP=cfec_engine_bank` | 75,574 (16 engines of 3,252) | not counted | +1,825 / +2,151 ps | 3:47 / 0.5 GB |
+
+The engine bank row is an earlier run, made before the module merge, and is
+the only full-size figure so far. The reduced run was made on this 8-core
+machine with a load average near 30. Its time covers synthesis, and the
+timing steps took about 14 minutes more. Its slack is taken over register
+paths. The paths from the reset inputs are reported apart (-3,397.9 / -544.6
+ps) because the resets are unbuffered until placement. Hold slack with ideal
+clocks is -1.9 ps at WC and -11.9 ps at BC.
+
+Cells per unit in the reduced top (`make synth SYN_BUILD=reduced
+SYN_TOP=cfec_top`):
+
+| Unit | Instances | Cells each | Cells |
 |---|---|---|---|
-| `make synth SYN_BUILD=full SYN_TOP=cfec_engine_bank` | 75,574 (16 engines of 3,252) | +1,825 / +2,151 ps | 3:47 / 0.5 GB |
-| `make synth SYN_BUILD=reduced SYN_TOP=cfec_window` | 169,634 (8 slots of 12,251) | +1,701 / +2,092 ps | 4:10 / 0.7 GB |
-| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` | not finished | | stopped after about 50 minutes in technology mapping, at the second of the eight store slots, on a loaded machine |
+| `cfec_synd_store` | 1 | 176,053 | 176,053 |
+| `cfec_synd_store_slot` | 8 | 21,232 | 169,856 |
+| `cfec_synd_store_entry` | 256 | 528 | 135,168 |
+| `cfec_window` | 1 | 165,253 | 165,253 |
+| `cfec_window_slot` | 8 | 10,554 | 84,432 |
+| `cfec_ram_1p` (hard decisions, in flops) | 8 | 5,281 | 42,248 |
+| `cfec_window_flip_row` | 256 | 135 | 34,560 |
+| `cfec_window_xbar` | 1 | 19,644 | 19,644 |
+| `cfec_tracker` | 1 | 39,050 | 39,050 |
+| `cfec_engine_bank` | 5 | 7,592 | 37,960 |
+| `cfec_bdd_engine` | 20 | 1,200 | 24,000 |
+| `cfec_commit_arbiter` | 1 | 23,819 | 23,819 |
+| `cfec_aligner` | 4 | 5,491 | 21,965 |
+| `cfec_regs` | 1 | 15,279 | 15,279 |
+| `cfec_combiner` | 4 | 2,652 | 10,608 |
+| `cfec_deskew` | 1 | 10,183 | 10,183 |
+| `cfec_deframer` | 1 | 5,124 | 5,124 |
+| `cfec_interleaver` | 1 | 2,541 | 2,541 |
+| `cfec_sched` | 1 | 908 | 908 |
 
-The first two rows were measured before the window, syndrome store, arbiter
-and front end were split into the modules above. The window run was made
-before the SDC's period reached the mapper, so its netlist was mapped without
-a delay target. The reduced top maps every instance of a repeated module on
-its own (see Known issues), and the full-size top has not been synthesized
-yet.
+Some rows are part of a row above them: the store slots and entries of the
+store, the window slots, hard-decision RAMs, flip rows and crossbar of the
+window, and the engines of the banks. Modules under 1,000 gate
+equivalents are flattened into their parents, so the decoder, the output
+stage and the arbiter's budget scan have no row of their own.
+
+Named paths in the reduced top, worst path into each set of endpoints
+(`syn/report_paths.tcl` on the netlist of `make synth SYN_BUILD=reduced
+SYN_TOP=cfec_top`, in a version that did not yet start them at the arbiter
+registers):
+
+| Path | Endpoints | Slack WC / BC | Worst start |
+|---|---|---|---|
+| Store zero flags into the bank clock gates | gate enables of the five banks | -343.7 / +814.6 ps | `rst_n` |
+| Store zero flags into the scheduler | `gated` | -229.1 / +850.1 ps | `rst_n` |
+| Store read selects | `read_syndromes` | +175.3 / +1,375.4 ps | the arbiter's `commit_base` |
+| Arbiter budget scan | `committed` | -393.2 / +773.0 ps | `rst_n` |
+| Deframer payload shift | `packed_bits` | +1,716.1 / +2,092.8 ps | the window's drain group |
+| `enh_strobe` to the quantizer set loads | tracker thresholds | +1,307.7 / +1,514.7 ps | `enh_strobe` |
+
+Three of the sets are reached first from the unbuffered reset, so their
+register paths (commit register, entry compare, XOR and the wide OR of the
+zero flag, and the budget scan) have not been separated yet. The committed
+script starts them at the arbiter's commit and select registers, but that run
+did not finish in 25 minutes on the loaded machine.
+
+The worst register path runs from the arbiter's `pending` flag through the
+commit ports and the crossbar's flip-tile select into the flip states of
+every window slot. The select drives 1,184 loads through one buffer, and
+that buffer and the next take 2.8 ns of the 3.86 ns. The rest of the path
+takes about 1.1 ns, so it is expected to close once placement builds a
+buffer tree, which has not been checked.
 
 ## Layout
 
@@ -166,7 +236,8 @@ threads.
 |---|---|
 | Core-count change fails | after CORE_EN goes from four cores to three under traffic, `top_qpsk_core_count_change_n32` sees the ID_ALARM interrupt, frames 14 and 19 that differ from the model and 77 blocks counted uncorrectable against the model's 71. At full size (`top_qpsk_core_count_change_n128`) the deskew checker fires after the apply (a frame read starts while another is being read). The design fault has not been analysed yet. |
 | Blocks held through a software resynchronization | in the model, a resynchronization in clean traffic (`top_qpsk_resync_n128`) lets about six blocks leave unflagged about 330 clocks after their last input symbol. The specification's Latency section exempts them, but target 1 as the requirements state it is missed for them. |
-| Synthesis of the tops not finished | `make synth SYN_BUILD=full SYN_TOP=cfec_top` has not been run, and the reduced top was stopped in technology mapping. No top has a cell count or timing yet, and the zero-flag path from the commit register through the store and the scheduler into the bank clock gates, the arbiter's budget scan and the path from `enh_strobe` to the load enables of the quantizer set are untimed. |
+| Full-size top not synthesized | `make synth SYN_BUILD=full SYN_TOP=cfec_top` was stopped after 57 minutes on a machine with a load average near 30. Reading and merging the design took 12 minutes at 2.4 GB, and the coarse synthesis had run for 44 minutes at 0.5 GB without reaching technology mapping. The full-size units have not been synthesized one by one either, so there is no full-size cell count or timing, and the full size has not been shown to go through `make synth`. |
+| Reduced top fails setup at WC | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -1,414.9 ps at WC (+736.2 ps at BC) on the path from the arbiter's `pending` flag through the crossbar's flip-tile select, which drives 1,184 flip-state loads through one buffer. It has not been fixed in the RTL, because the flow's placement buffering has not been run on it. The store's zero-flag paths and the arbiter's budget scan are only known to be no worse than the reset paths into the same flops (-343.7, -229.1 and -393.2 ps at WC), because the register-only report did not finish. |
 | Layout covers one unit | `make pnr` is set up, but only the reduced engine bank has been laid out. The other units of `PNR_TOPS` have not been run. The gate-level checks (one top-level test on the synthesized reduced netlist, and an Icarus run from X through reset) do not exist yet. |
 | Formal covers the store invariant only | the proofs of no double flip (commit arbiter and window), of fixed latency (scheduler) and of nothing lost or duplicated through the output stage are not written. |
 | CI runs four of the six targets | `make coverage` fails (see Cover points), and `make mutants` was stopped after m01 to m04 (all killed) because each copy of the decoder test takes over 20 minutes to build at one compile job, so `.ci/run` runs `make lint elab test formal`. Its time has not been measured on a clean clone on eight cores or under two. `make test` took 60 minutes (79 tests from a cold build) on this 8-core machine with other builds running. |
@@ -178,6 +249,5 @@ threads.
 | Skew overflow rule | the model counts an overflow only when a lane's lead falls outside 1 to READ_MARGIN plus the limit, while the specification speaks of the spread of locked lanes. A port at the limit that repeats 128 symbols (a spread of 34 clocks against 32) is served without an overflow in the model. The RTL has not been run on this case. |
 | Core ID at 16QAM near the threshold | with the default `ID_PERSIST` of 3, lane 0 never had its core ID accepted over 13 frames at 15 dB in the model, so `top_qam16_noisy_n128` sets `id_persist 1`. |
 | Budget scan at N = 32 | with 4 lanes of at most 2 flips against a budget of 8, no decode can be dropped for budget in the reduced build, so only the full-size decoder tests reach the budget rule. |
-| Hierarchy in synthesis | yosys-slang makes one module for every instance when it keeps the hierarchy, so the flow maps each window slot, store and entry cell on its own rather than once per unique module. |
 | Reliability marks at LLR 16 | `make sweep` puts the double-precision threshold with marks at LLR 12 about 0.05 dB lower (7.634 against 7.682 dB). The mark level follows the quantizer thresholds 4, 8 and 16, chosen so that a wrong bit is almost never marked. |
 | Sweep at P = 4 | the target-2 line of `make sweep` compares the quantized and double-precision decoders at P = 4, while the RTL's commit budget is 8. The sweep has no double-precision run at P = 8. Its quantized threshold at P = 8 is 7.603 dB, and the top-level figures of targets 1 and 3 are taken at P = 8. |
