@@ -184,23 +184,20 @@ stage and the arbiter's budget scan have no row of their own.
 
 Named paths in the reduced top, worst path into each set of endpoints
 (`syn/report_paths.tcl` on the netlist of `make synth SYN_BUILD=reduced
-SYN_TOP=cfec_top`, in a version that did not yet start them at the arbiter
-registers):
+SYN_TOP=cfec_top`, which now runs it as its last step). The zero-flag paths
+and the budget scan start at the arbiter's commit and select registers,
+because the unbuffered reset would hide them.
 
 | Path | Endpoints | Slack WC / BC | Worst start |
 |---|---|---|---|
-| Store zero flags into the bank clock gates | gate enables of the five banks | -343.7 / +814.6 ps | `rst_n` |
-| Store zero flags into the scheduler | `gated` | -229.1 / +850.1 ps | `rst_n` |
+| Store zero flags into the bank clock gates | gate enables of the five banks | +327.5 / +1,451.7 ps | the arbiter's `commit_base` |
+| Store zero flags into the scheduler | `gated` | +470.9 / +1,516.7 ps | the arbiter's `commit_base` |
 | Store read selects | `read_syndromes` | +175.3 / +1,375.4 ps | the arbiter's `commit_base` |
-| Arbiter budget scan | `committed` | -393.2 / +773.0 ps | `rst_n` |
+| Arbiter budget scan | `committed` | +2,033.7 / +2,259.8 ps | the arbiter's `selecting` |
 | Deframer payload shift | `packed_bits` | +1,716.1 / +2,092.8 ps | the window's drain group |
 | `enh_strobe` to the quantizer set loads | tracker thresholds | +1,307.7 / +1,514.7 ps | `enh_strobe` |
 
-Three of the sets are reached first from the unbuffered reset, so their
-register paths (commit register, entry compare, XOR and the wide OR of the
-zero flag, and the budget scan) have not been separated yet. The committed
-script starts them at the arbiter's commit and select registers, but that run
-did not finish in 25 minutes on the loaded machine.
+The path report took about 19 minutes on the loaded machine.
 
 The worst register path runs from the arbiter's `pending` flag through the
 commit ports and the crossbar's flip-tile select into the flip states of
@@ -237,7 +234,7 @@ threads.
 | Core-count change fails | after CORE_EN goes from four cores to three under traffic, `top_qpsk_core_count_change_n32` sees the ID_ALARM interrupt, frames 14 and 19 that differ from the model and 77 blocks counted uncorrectable against the model's 71. At full size (`top_qpsk_core_count_change_n128`) the deskew checker fires after the apply (a frame read starts while another is being read). The design fault has not been analysed yet. |
 | Blocks held through a software resynchronization | in the model, a resynchronization in clean traffic (`top_qpsk_resync_n128`) lets about six blocks leave unflagged about 330 clocks after their last input symbol. The specification's Latency section exempts them, but target 1 as the requirements state it is missed for them. |
 | Full-size top not synthesized | `make synth SYN_BUILD=full SYN_TOP=cfec_top` was stopped after 57 minutes on a machine with a load average near 30. Reading and merging the design took 12 minutes at 2.4 GB, and the coarse synthesis had run for 44 minutes at 0.5 GB without reaching technology mapping. The full-size units have not been synthesized one by one either, so there is no full-size cell count or timing, and the full size has not been shown to go through `make synth`. |
-| Reduced top fails setup at WC | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -1,414.9 ps at WC (+736.2 ps at BC) on the path from the arbiter's `pending` flag through the crossbar's flip-tile select, which drives 1,184 flip-state loads through one buffer. It has not been fixed in the RTL, because the flow's placement buffering has not been run on it. The store's zero-flag paths and the arbiter's budget scan are only known to be no worse than the reset paths into the same flops (-343.7, -229.1 and -393.2 ps at WC), because the register-only report did not finish. |
+| Reduced top fails setup at WC | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -1,414.9 ps at WC (+736.2 ps at BC) on the path from the arbiter's `pending` flag through the crossbar's flip-tile select, which drives 1,184 flip-state loads through one buffer. It has not been fixed in the RTL, because the flow's placement buffering has not been run on it. The named paths (store zero flags, read selects, budget scan, deframer shift, `enh_strobe`) all have positive slack at both corners, and the zero-flag paths have the least at WC (+327.5 ps), which is at N = 32 only. |
 | Layout covers one unit | `make pnr` is set up, but only the reduced engine bank has been laid out. The other units of `PNR_TOPS` have not been run. The gate-level checks (one top-level test on the synthesized reduced netlist, and an Icarus run from X through reset) do not exist yet. |
 | Formal covers the store invariant only | the proofs of no double flip (commit arbiter and window), of fixed latency (scheduler) and of nothing lost or duplicated through the output stage are not written. |
 | CI runs four of the six targets | `make coverage` fails (see Cover points), and `make mutants` was stopped after m01 to m04 (all killed) because each copy of the decoder test takes over 20 minutes to build at one compile job, so `.ci/run` runs `make lint elab test formal`. Its time has not been measured on a clean clone on eight cores or under two. `make test` took 60 minutes (79 tests from a cold build) on this 8-core machine with other builds running. |
