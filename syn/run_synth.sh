@@ -37,10 +37,19 @@ if [ "$status" -ne 0 ]; then
   exit 1
 fi
 
+# NAMED PATHS
+"${flow[@]}" run RUN_SCRIPT="$root/syn/report_paths.tcl" RUN_LOG_NAME_STEM=1_4_paths \
+  2>&1 | tee paths.log || status=$?
+if [ "$status" -ne 0 ]; then
+  echo "error: the path report exited with status $status" >&2
+  exit 1
+fi
+
 # SUMMARY
 stat=reports/$variant/synth_stat.txt
 timing=reports/$variant/syn_timing_summary.txt
-for report in "$stat" "$timing" reports/$variant/syn_timing_WC.rpt reports/$variant/syn_timing_BC.rpt; do
+paths=reports/$variant/syn_paths_summary.txt
+for report in "$stat" "$timing" "$paths" reports/$variant/syn_timing_WC.rpt reports/$variant/syn_timing_BC.rpt; do
   test -s "$report" || { echo "error: $report is missing" >&2; exit 1; }
 done
 
@@ -55,11 +64,21 @@ done
   awk -f "$root/syn/module_cells.awk" "$stat" | sort -k4,4nr
   echo
   echo "Memory macros"
-  grep -oE "^\s*(fakeram7|fakeregfile)_[0-9x]+ " results/$variant/1_2_yosys.v | sort | uniq -c \
-    | awk '{ printf "  %6d %s\n", $1, $2 } END { if (NR == 0) print "  none" }'
+  # A module shared by several instances holds its macros once in the netlist,
+  # so they are counted from the totals of the whole design.
+  if grep -q "^=== design hierarchy ===" "$stat"; then
+    totals=$(sed -n '/^=== design hierarchy ===/,$p' "$stat")
+  else
+    totals=$(cat "$stat")
+  fi
+  echo "$totals" | awk '$3 ~ /^(fakeram7|fakeregfile)_[0-9x]+$/ { printf "  %6d %s\n", $1, $3; found = 1 }
+    END { if (!found) print "  none" }'
   echo
   echo "Timing after synthesis, no placement, ideal clock"
   sed 's/^/  /' "$timing"
+  echo
+  echo "Named paths, from registers unless a port is named"
+  sed 's/^/  /' "$paths"
 } >summary.txt
 
 cat summary.txt
