@@ -25,6 +25,7 @@ SLANG_UNROLL_LIMIT := 1000000
 # Zero runs one test or build per core
 CORES := $(shell nproc)
 TEST_JOBS ?= 0
+TEST_MEMORY ?= 0
 TEST_TIMEOUT ?= 900
 TESTS ?=
 
@@ -80,8 +81,8 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # TESTS
 test:
 	$(call require,python3)
-	python3 scripts/run_tests.py dv/tests.list --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) \
-		$(if $(TESTS),--only "$(TESTS)")
+	python3 scripts/run_tests.py dv/tests.list --jobs $(TEST_JOBS) --memory $(TEST_MEMORY) \
+		--timeout $(TEST_TIMEOUT) $(if $(TESTS),--only "$(TESTS)")
 
 # SYNTHESIS
 SYN_BUILD ?= full

@@ -7,7 +7,17 @@ TEST_MAKEFILE := $(abspath $(firstword $(MAKEFILE_LIST)))
 # TEST_COVERS and TEST_PLUSARGS. SEED comes from the command line.
 SEED ?= 1
 VERILATOR_JOBS ?= 2
-TEST_OPT ?= -O2
+
+# C++ OPTIMIZATION
+# The models are hundreds of megabytes of straight-line C++, and gcc spends
+# several times longer on them at -O2 than at -O1 or -O0, while every test run
+# is short. The evaluation code is built at TEST_OPT and the constructors and
+# initial blocks at TEST_OPT_SLOW. OUTPUT_GROUPS joins the generated files into
+# that many compile units, enough to keep every core busy.
+TEST_OPT ?= -O1
+TEST_OPT_SLOW ?= -O0
+OUTPUT_GROUPS ?= 16
+MODEL_OPT := OPT_FAST=$(TEST_OPT) OPT_SLOW=$(TEST_OPT_SLOW) OPT_GLOBAL=-O2
 
 # COVERAGE
 # Every build carries line and cover-point coverage and the bound cover
@@ -33,8 +43,9 @@ endif
 TEST_BINARY := $(BUILD_DIR)/V$(TEST_TOP)
 
 VERILATOR_FLAGS := --cc --exe --main --timing --assert -Wall -j 2 \
+	--output-groups $(OUTPUT_GROUPS) \
 	--x-assign unique --x-initial unique --timescale 1ns/1ps \
-	--top-module $(TEST_TOP) --Mdir $(BUILD_DIR) -CFLAGS $(TEST_OPT) \
+	--top-module $(TEST_TOP) --Mdir $(BUILD_DIR) \
 	$(addprefix +define+,$(TEST_DEFINES)) $(TEST_FLAGS) \
 	rtl/lint/cfec.vlt
 
@@ -51,25 +62,33 @@ endif
 C_OBJECTS := $(patsubst %.c,$(BUILD_DIR)/c/%.o,$(TEST_C))
 SVDPI_INCLUDE = $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 
-.PHONY: build locked-build run build-dir
+.PHONY: verilate build locked-verilate locked-build run build-dir
 
 build-dir:
 	@echo $(BUILD_DIR)
 
-# Parallel runs of one build wait for each other on the lock
-build:
+# Parallel runs of one build wait for each other on the lock. The test runner
+# starts verilate and build as two steps, because Verilator itself uses two
+# threads while the C++ compile uses VERILATOR_JOBS.
+verilate build:
 	@command -v verilator >/dev/null || { echo "error: verilator not found on PATH" >&2; exit 1; }
 	@mkdir -p $(BUILD_DIR)
-	flock $(BUILD_DIR).lock $(MAKE) --no-print-directory -f $(TEST_MAKEFILE) locked-build
+	flock $(BUILD_DIR).lock $(MAKE) --no-print-directory -f $(TEST_MAKEFILE) locked-$@
 
 # The simulator's own makefile does not track the C objects, so a newer object
-# removes the binary to force a link. Its C++ compile runs apart from
-# Verilator, so VERILATOR_JOBS can change without a new build.
-locked-build: $(C_OBJECTS)
+# removes the binary to force a link. Verilator skips its own run when the
+# sources and options are unchanged.
+locked-verilate: $(C_OBJECTS)
 	@for object in $(C_OBJECTS); do \
 		if [ $$object -nt $(TEST_BINARY) ]; then rm -f $(TEST_BINARY); fi; done
 	cd $(REPO_ROOT) && verilator $(VERILATOR_FLAGS) $(TEST_SV) $(C_OBJECTS)
-	$(MAKE) --no-print-directory -C $(BUILD_DIR) -f V$(TEST_TOP).mk -j $(VERILATOR_JOBS)
+
+# The optimization level is passed to the model's makefile and not seen by
+# Verilator, so a change of level removes the objects built at the old one
+locked-build: locked-verilate
+	@echo "$(MODEL_OPT)" | cmp -s - $(BUILD_DIR)/model_opt.txt || \
+		{ rm -f $(BUILD_DIR)/*.o $(BUILD_DIR)/*.gch $(TEST_BINARY); echo "$(MODEL_OPT)" > $(BUILD_DIR)/model_opt.txt; }
+	$(MAKE) --no-print-directory -C $(BUILD_DIR) -f V$(TEST_TOP).mk -j $(VERILATOR_JOBS) $(MODEL_OPT)
 
 $(BUILD_DIR)/c/%.o: $(REPO_ROOT)/%.c
 	@mkdir -p $(@D)
