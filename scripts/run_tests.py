@@ -21,7 +21,7 @@ RUN_WORD = re.compile(r"^(make\s.*?)\srun(\s.*)?$")
 # and of one compile job. The full-size models hold the whole window and all
 # engines and are ten times the size of the rest.
 ESTIMATES = {
-    "full": (600.0, 3000.0, 6.0, 1.5),
+    "full": (600.0, 3000.0, 3.5, 1.0),
     "reduced": (150.0, 600.0, 1.0, 1.0),
     "unit": (30.0, 60.0, 0.5, 0.5),
 }
