@@ -29,15 +29,20 @@ TEST_MEMORY ?= 0
 TEST_TIMEOUT ?= 900
 TESTS ?=
 
+# The full-size decoder smoke case needs a model of its own, which costs a
+# third of the full-size build time, so make test-full runs it apart from CI
+TESTS_FULL_ONLY := decoder_smoke_errors_n128
+
 require = @command -v $(1) >/dev/null || { echo "error: $(1) not found on PATH" >&2; exit 1; }
 
-.PHONY: help lint elab test clean synth pnr formal coverage mutants sweep \
+.PHONY: help lint elab test test-full clean synth pnr formal coverage mutants sweep \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
 	@echo "make lint       Verilator -Wall and slang on the full, reduced and proof builds"
 	@echo "make elab       Yosys elaboration of the full, reduced and proof builds, failing on latches, loops and bad drivers"
-	@echo "make test       every test in dv/tests.list, with coverage below full size (TESTS=\"names\" runs a subset)"
+	@echo "make test       every test in dv/tests.list but the full-only ones, with coverage below full size (TESTS=\"names\" runs a subset)"
+	@echo "make test-full  the full-size cases kept out of make test and CI"
 	@echo "make synth      synthesis and timing of SYN_TOP in SYN_BUILD (default full cfec_top)"
 	@echo "make pnr        layout of the reduced build unit by unit (PNR_TOPS) in the OpenROAD flow"
 	@echo "make formal     SymbiYosys proofs"
@@ -82,7 +87,12 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 test:
 	$(call require,python3)
 	python3 scripts/run_tests.py dv/tests.list --jobs $(TEST_JOBS) --memory $(TEST_MEMORY) \
-		--timeout $(TEST_TIMEOUT) $(if $(TESTS),--only "$(TESTS)")
+		--timeout $(TEST_TIMEOUT) $(if $(TESTS),--only "$(TESTS)",--skip "$(TESTS_FULL_ONLY)")
+
+test-full:
+	$(call require,python3)
+	python3 scripts/run_tests.py dv/tests.list --jobs $(TEST_JOBS) --memory $(TEST_MEMORY) \
+		--timeout $(TEST_TIMEOUT) --only "$(TESTS_FULL_ONLY)"
 
 # SYNTHESIS
 SYN_BUILD ?= full

@@ -225,6 +225,7 @@ def main():
     parser.add_argument("--memory", type=float, default=0.0,
                         help="GB to use, 0 for what is available less 2 GB")
     parser.add_argument("--only", default="", help="space-separated test names")
+    parser.add_argument("--skip", default="", help="space-separated test names to leave out")
     parser.add_argument("--coverage-dir", default="build/coverage/data")
     arguments = parser.parse_args()
     jobs = arguments.jobs or cores
@@ -237,6 +238,10 @@ def main():
         if unknown:
             sys.exit(f"unknown tests: {' '.join(sorted(unknown))}")
         tests = [test for test in tests if test["name"] in wanted]
+    skipped = [test["name"] for test in tests if test["name"] in arguments.skip.split()]
+    if skipped:
+        print(f"left out: {' '.join(skipped)}", flush=True)
+    tests = [test for test in tests if test["name"] not in skipped]
 
     LOG_DIR.mkdir(parents=True, exist_ok=True)
     coverage_dir = pathlib.Path(arguments.coverage_dir).resolve()

@@ -42,18 +42,34 @@ and the proof in `doc/formal.rst`. Software uses `sw/cfec_regs.h`.
 ## Test command
 
 ```
-make lint elab test formal
+make lint elab test coverage formal mutants
 ```
 
 `.ci/run` installs what the tests use (missing system packages such as ccache,
 and Python packages into `build/venv`), sets an empty home folder under
-`build/` and runs exactly this command. Every test build at N = 32 and every
-unit build carries coverage, so `make coverage` only merges the databases that
-`make test` wrote and fails if one is missing or stale. Full-size models are
-built without coverage. Tests, builds, proofs and mutants run one per core
-(`nproc`), with at most one test build per 7 GB of memory at a time.
-`make coverage` and `make mutants` are run by hand, not from CI (see Known
-issues). `make help` lists the other targets: `sweep`, `synth` and `pnr`.
+`build/` and runs these six targets. Every target runs even when an earlier one
+fails, and the run fails if any of them did. Where at least 16 GB of memory is
+available, `make elab` runs beside `make test`, because the Yosys read of the
+full build keeps one core busy for about ten minutes. Every test build at
+N = 32 and every unit build carries coverage, so `make coverage` only merges
+the databases that `make test` wrote and fails if one is missing or stale.
+Full-size models are built without coverage. `make help` lists the other
+targets: `sweep`, `synth` and `pnr`.
+
+`make test` runs each Verilator build as two steps, Verilator itself and the
+C++ compile, and starts them and the test runs by the cores and memory each
+needs. The step with the longest chain of work behind it goes first, so the
+three full-size models (top level, decoder and decoder smoke test at N = 128)
+start at once, and the runs of a model start as soon as it is linked. A
+full-size compile takes half the cores and any other compile two. Verilator
+joins the generated C++ into 16 files per model. The evaluation code is
+compiled at `-O1` and the constructors and initial blocks at `-O0`, because
+gcc spends most of its time on them at `-O2` while they run once. `TEST_JOBS`
+and `TEST_MEMORY` cap the cores and gigabytes that `make test` takes (every
+core and the available memory less 2 GB by default), and `TESTS="names"` runs
+a subset.
+
+CI_TIME_TABLE
 
 ## Features
 
