@@ -59,8 +59,8 @@ targets: `sweep`, `synth` and `pnr`.
 `make test` runs each Verilator build as two steps, Verilator itself and the
 C++ compile, and starts them and the test runs by the cores and memory each
 needs. The step with the longest chain of work behind it goes first, so the
-three full-size models (top level, decoder and decoder smoke test at N = 128)
-start at once, and the runs of a model start as soon as it is linked. A
+full-size top level and decoder start at once, and the runs of a model start
+as soon as it is linked. A
 full-size compile takes half the cores and any other compile two. Verilator
 joins the generated C++ into 16 files per model. The evaluation code is
 compiled at `-O1` and the constructors and initial blocks at `-O0`, because
@@ -69,7 +69,36 @@ and `TEST_MEMORY` cap the cores and gigabytes that `make test` takes (every
 core and the available memory less 2 GB by default), and `TESTS="names"` runs
 a subset.
 
-CI_TIME_TABLE
+The figures below were taken with `make test` on this 8-core machine while
+other builds kept its load average between 25 and 40, so wall times are
+several times what an idle machine gives. The earlier flags (`-O2` on all
+code, two compile units) took 1,360 s of wall time for the N = 32 top level.
+
+| Model | Verilator, wall / CPU / peak | C++ compile, CPU |
+|---|---|---|
+| Top level, N = 32, coverage | 141 s / 69 s / 0.6 GB | 386 s |
+| Decoder, N = 32, coverage | 124 s / 62 s / 0.5 GB | 244 s |
+| Decoder smoke test, N = 32, coverage | 126 s / 62 s / 0.5 GB | 277 s |
+| Top level, N = 128 | 630 s / 385 s / 2.9 GB | not finished |
+| Decoder, N = 128 | 559 s / 338 s / 2.7 GB | not finished |
+| Decoder smoke test, N = 128 | 720 s / 388 s / 2.6 GB | not finished |
+
+A sample of the N = 32 top level put the cost of gcc on 1.4 MB of evaluation
+code at 2.6, 5.3 and 7.8 CPU seconds at `-O0`, `-O1` and `-O2`, and on
+1.4 MB of initial code at 2.4 s at `-O0` against 19.6 s at `-O2`. The
+evaluation code is kept at `-O1` because `decoder_long_n32` ran 8.5 times
+longer when built at `-O0` (24.3 s against 2.9 s of CPU).
+
+| Run | Cores | Load average at start | Wall time |
+|---|---|---|---|
+| `taskset -c 0,1 .ci/run` on a clean clone with an empty compiler cache | 2 | 42 | not finished |
+| `.ci/run` on a clean clone | 8 | | not run |
+
+`make test-full` runs `decoder_smoke_errors_n128` apart from CI. Its model
+is a full-size decoder of its own, a third of the full-size build time, while
+the five `decoder_*_n128` cases check the same decoder bit for bit against the
+C model. It last passed on the earlier flags (`-O2`), in the full `make test`
+run recorded under Verification.
 
 ## Features
 
@@ -185,7 +214,7 @@ threads.
 | Synthesis of the tops not finished | `make synth SYN_BUILD=full SYN_TOP=cfec_top` has not been run, and the reduced top was stopped in technology mapping. No top has a cell count or timing yet, and the zero-flag path from the commit register through the store and the scheduler into the bank clock gates, the arbiter's budget scan and the path from `enh_strobe` to the load enables of the quantizer set are untimed. |
 | Layout covers one unit | `make pnr` is set up, but only the reduced engine bank has been laid out. The other units of `PNR_TOPS` have not been run. The gate-level checks (one top-level test on the synthesized reduced netlist, and an Icarus run from X through reset) do not exist yet. |
 | Formal covers the store invariant only | the proofs of no double flip (commit arbiter and window), of fixed latency (scheduler) and of nothing lost or duplicated through the output stage are not written. |
-| CI runs four of the six targets | `make coverage` fails (see Cover points), and `make mutants` was stopped after m01 to m04 (all killed) because each copy of the decoder test takes over 20 minutes to build at one compile job, so `.ci/run` runs `make lint elab test formal`. Its time has not been measured on a clean clone on eight cores or under two. `make test` took 60 minutes (79 tests from a cold build) on this 8-core machine with other builds running. |
+| CI time not measured | `.ci/run` runs all six targets, but until the coverage and mutant work lands, `make coverage` fails (see Cover points) and `make mutants` has not finished a run. The two-core run of `.ci/run` on a clean clone had not finished when this was written, and no eight-core run on a clean clone has been made. |
 | Cover points | `make coverage` fails on 6 of the 73 cover points. Three arbiter drops (`c_budget_drop`, `c_same_slot_drop`, `c_stale_drop_across_shift`) happen only in the full-size decoder runs, whose models are now built without coverage because the instrumented build takes over an hour. `c_core_count_change_in_traffic` belongs to the failing core-count case. No stimulus yet reaches `c_fifo_last_at_one_free` (a sweep of the tready stall puts it near clock 1539 of `qpsk_backpressure_n32`), and `c_apb_after_datapath_reset` is missed because the testbench's blocking write of its hold flag races the APB driver. Coverage is therefore not in the CI command. |
 | Mutant m14 waived | survives the aligner test with resets just after an alignment word, and is not yet proved equivalent (reason in `mutants/table.tsv`). |
 | Threshold lag on a factor step | the factor strobed with a group sets the thresholds of the next group (Channel-quality tracker), so a step in the enhancement factor is quantized one group late, and two groups late after a group shorter than 8 valid clocks. At σ² = 1,024 a doubling of the factor marks wrong bits reliable at about 3e-5 for that group. Groups shorter than 16 valid clocks also bias E low, and repeated groups of fewer than 8 valid clocks never leave the reset set. Design review row R16. |
