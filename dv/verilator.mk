@@ -9,11 +9,11 @@ SEED ?= 1
 VERILATOR_JOBS ?= 2
 
 # C++ OPTIMIZATION
-# The models are hundreds of megabytes of straight-line C++, and gcc spends
-# several times longer on them at -O2 than at -O1 or -O0, while every test run
-# is short. The evaluation code is built at TEST_OPT and the constructors and
-# initial blocks at TEST_OPT_SLOW. OUTPUT_GROUPS joins the generated files into
-# that many compile units, enough to keep every core busy.
+# The constructors and initial blocks of a model (TEST_OPT_SLOW) run once but
+# cost gcc eight times longer at -O2 than at -O0. The evaluation code
+# (TEST_OPT) stays at -O1, because at -O0 the tests run eight times longer.
+# OUTPUT_GROUPS joins the generated files into that many compile units, so a
+# full-size model compiles on every core it is given.
 TEST_OPT ?= -O1
 TEST_OPT_SLOW ?= -O0
 OUTPUT_GROUPS ?= 16
