@@ -89,10 +89,11 @@ code at 2.6, 5.3 and 7.8 CPU seconds at `-O0`, `-O1` and `-O2`, and on
 evaluation code is kept at `-O1` because `decoder_long_n32` ran 8.5 times
 longer when built at `-O0` (24.3 s against 2.9 s of CPU).
 
-| Run | Cores | Load average at start | Wall time |
-|---|---|---|---|
-| `taskset -c 0,1 .ci/run` on a clean clone with an empty compiler cache | 2 | 42 | not finished |
-| `.ci/run` on a clean clone | 8 | | not run |
+| Run | Cores | Load average | Wall time | CPU time |
+|---|---|---|---|---|
+| `make test TEST_JOBS=3` on the 52 cases below full size, from a cold build | 3 | 30 to 60 | 60 min | 2,003 s |
+| `taskset -c 0,1 .ci/run` on a clean clone with an empty compiler cache | 2 | 42 at start | not finished | |
+| `.ci/run` on a clean clone | 8 | | not run | |
 
 `make test-full` runs `decoder_smoke_errors_n128` apart from CI. Its model
 is a full-size decoder of its own, a third of the full-size build time, while
