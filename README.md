@@ -80,14 +80,17 @@ code, two compile units) took 1,360 s of wall time for the N = 32 top level.
 | Decoder, N = 32, coverage | 124 s / 62 s / 0.5 GB | 244 s |
 | Decoder smoke test, N = 32, coverage | 126 s / 62 s / 0.5 GB | 277 s |
 | Top level, N = 128 | 630 s / 385 s / 2.9 GB | not finished |
-| Decoder, N = 128 | 559 s / 338 s / 2.7 GB | not finished |
+| Decoder, N = 128 | 559 s / 338 s / 2.7 GB | 1,734 s |
 | Decoder smoke test, N = 128 | 720 s / 388 s / 2.6 GB | not finished |
 
 A sample of the N = 32 top level put the cost of gcc on 1.4 MB of evaluation
 code at 2.6, 5.3 and 7.8 CPU seconds at `-O0`, `-O1` and `-O2`, and on
 1.4 MB of initial code at 2.4 s at `-O0` against 19.6 s at `-O2`. The
 evaluation code is kept at `-O1` because `decoder_long_n32` ran 8.5 times
-longer when built at `-O0` (24.3 s against 2.9 s of CPU).
+longer when built at `-O0` (24.3 s against 2.9 s of CPU). Splitting the
+generated functions at 2,000 statements (`--output-split-cfuncs 2000`) cut
+the compile of the N = 32 decoder from 365 to 304 CPU seconds, but is not used
+yet because the tests have not been run on such a build.
 
 | Run | Cores | Load average | Wall time | CPU time |
 |---|---|---|---|---|
