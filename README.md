@@ -42,18 +42,67 @@ and the proof in `doc/formal.rst`. Software uses `sw/cfec_regs.h`.
 ## Test command
 
 ```
-make lint elab test formal
+make lint elab test coverage formal mutants
 ```
 
 `.ci/run` installs what the tests use (missing system packages such as ccache,
 and Python packages into `build/venv`), sets an empty home folder under
-`build/` and runs exactly this command. Every test build at N = 32 and every
-unit build carries coverage, so `make coverage` only merges the databases that
-`make test` wrote and fails if one is missing or stale. Full-size models are
-built without coverage. Tests, builds, proofs and mutants run one per core
-(`nproc`), with at most one test build per 7 GB of memory at a time.
-`make coverage` and `make mutants` are run by hand, not from CI (see Known
-issues). `make help` lists the other targets: `sweep`, `synth` and `pnr`.
+`build/` and runs these six targets. Every target runs even when an earlier one
+fails, and the run fails if any of them did. Where at least 16 GB of memory is
+available, `make elab` runs beside `make test`, because the Yosys read of the
+full build keeps one core busy for about ten minutes. Every test build at
+N = 32 and every unit build carries coverage, so `make coverage` only merges
+the databases that `make test` wrote and fails if one is missing or stale.
+Full-size models are built without coverage. `make help` lists the other
+targets: `sweep`, `synth` and `pnr`.
+
+`make test` runs each Verilator build as two steps, Verilator itself and the
+C++ compile, and starts them and the test runs by the cores and memory each
+needs. The step with the longest chain of work behind it goes first, so the
+full-size top level and decoder start at once, and the runs of a model start
+as soon as it is linked. A
+full-size compile takes half the cores and any other compile two. Verilator
+joins the generated C++ into 16 files per model. The evaluation code is
+compiled at `-O1` and the constructors and initial blocks at `-O0`, because
+gcc spends most of its time on them at `-O2` while they run once. `TEST_JOBS`
+and `TEST_MEMORY` cap the cores and gigabytes that `make test` takes (every
+core and the available memory less 2 GB by default), and `TESTS="names"` runs
+a subset.
+
+The figures below were taken with `make test` on this 8-core machine while
+other builds kept its load average between 25 and 40, so wall times are
+several times what an idle machine gives. The earlier flags (`-O2` on all
+code, two compile units) took 1,360 s of wall time for the N = 32 top level.
+
+| Model | Verilator, wall / CPU / peak | C++ compile, CPU |
+|---|---|---|
+| Top level, N = 32, coverage | 141 s / 69 s / 0.6 GB | 386 s |
+| Decoder, N = 32, coverage | 124 s / 62 s / 0.5 GB | 244 s |
+| Decoder smoke test, N = 32, coverage | 126 s / 62 s / 0.5 GB | 277 s |
+| Top level, N = 128 | 630 s / 385 s / 2.9 GB | not finished |
+| Decoder, N = 128 | 559 s / 338 s / 2.7 GB | 1,734 s |
+| Decoder smoke test, N = 128 | 720 s / 388 s / 2.6 GB | not finished |
+
+A sample of the N = 32 top level put the cost of gcc on 1.4 MB of evaluation
+code at 2.6, 5.3 and 7.8 CPU seconds at `-O0`, `-O1` and `-O2`, and on
+1.4 MB of initial code at 2.4 s at `-O0` against 19.6 s at `-O2`. The
+evaluation code is kept at `-O1` because `decoder_long_n32` ran 8.5 times
+longer when built at `-O0` (24.3 s against 2.9 s of CPU). Splitting the
+generated functions at 2,000 statements (`--output-split-cfuncs 2000`) cut
+the compile of the N = 32 decoder from 365 to 304 CPU seconds, but is not used
+yet because the tests have not been run on such a build.
+
+| Run | Cores | Load average | Wall time | CPU time |
+|---|---|---|---|---|
+| `make test TEST_JOBS=3` on the 52 cases below full size, from a cold build | 3 | 30 to 60 | 60 min | 2,003 s |
+| `taskset -c 0,1 .ci/run` on a clean clone with an empty compiler cache | 2 | 42 at start | not finished | |
+| `.ci/run` on a clean clone | 8 | | not run | |
+
+`make test-full` runs `decoder_smoke_errors_n128` apart from CI. Its model
+is a full-size decoder of its own, a third of the full-size build time, while
+the five `decoder_*_n128` cases check the same decoder bit for bit against the
+C model. It last passed on the earlier flags (`-O2`), in the full `make test`
+run recorded under Verification.
 
 ## Features
 
@@ -300,6 +349,7 @@ The blocks not yet in the table stand as follows:
 | Layout covers one unit | `make pnr` is set up, but only the reduced engine bank has been laid out. The other units of `PNR_TOPS` have not been run. |
 | Formal covers the store invariant only | the proofs of no double flip (commit arbiter and window), of fixed latency (scheduler) and of nothing lost or duplicated through the output stage are not written. |
 | CI runs four of the six targets | `make coverage` fails (see Cover points), and `make mutants` has not yet been added to `.ci/run`, which runs `make lint elab test formal`. One run of `make mutants` took 1 hour 29 minutes with `MUTANT_JOBS=4` on this 8-core machine at a load near 40 from other builds. A decoder copy took about 29 minutes to build there and a unit copy 2 to 13 minutes, while the compiler cache served every object but the one or two that the fault changes. Its time has not been measured on a clean clone on eight cores or under two. `make test` took 60 minutes (79 tests from a cold build) on this 8-core machine with other builds running. |
+| CI time not measured | `.ci/run` runs all six targets, but until the coverage and mutant work lands, `make coverage` fails (see Cover points) and `make mutants` has not finished a run. The two-core run of `.ci/run` on a clean clone had not finished when this was written, and no eight-core run on a clean clone has been made. |
 | Cover points | `make coverage` fails on 6 of the 73 cover points. Three arbiter drops (`c_budget_drop`, `c_same_slot_drop`, `c_stale_drop_across_shift`) happen only in the full-size decoder runs, whose models are now built without coverage because the instrumented build takes over an hour. `c_core_count_change_in_traffic` belongs to the failing core-count case. No stimulus yet reaches `c_fifo_last_at_one_free` (a sweep of the tready stall puts it near clock 1539 of `qpsk_backpressure_n32`), and `c_apb_after_datapath_reset` is missed because the testbench's blocking write of its hold flag races the APB driver. Coverage is therefore not in the CI command. |
 | tlast and tuser unknown after reset | the output register of the output stage has no reset, so `m_axis_tlast` and `m_axis_tuser` stay unknown from the start until the first beat is loaded, while tvalid is low. The gate-level reset check fails on it. With the last and user fields of that register reset by presetn, the output stage netlist passes the check from the first clock after the release. |
 | Gate-level top test not finished | `make gate` builds the top-level testbench on the reduced top netlist (189,384 cells in 39 distinct modules) at -O0. Verilator alone ran for 48 minutes of wall time and 23 of CPU, at a load average near 50, and was stopped before it wrote the model because its memory had reached 8 GB on a shared machine. The build should get a machine of its own. The same flow on the RTL in place of the netlist passes `qpsk_noisy_n32`. |
