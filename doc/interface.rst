@@ -725,9 +725,10 @@ The deskew counts time in valid clocks. These rules fix the edges:
 - ``SKEW_OVERFLOWS`` counts one event per frame decision in which some lane
   newly enters overflow.
 - At the frame boundary where an apply loads, the read side decides that frame
-  with the old settings and lane states. The change of modulation or core
-  count then sends the aligners to hunt, and the data clocks they no longer
-  write are substituted.
+  with the old settings and lane states, and times and reads it with the old
+  frame length and core count. The new settings govern the frames from the
+  next boundary on. The change of modulation or core count then sends the
+  aligners to hunt, and the data clocks they no longer write are substituted.
 
 Interleaver
 -----------
@@ -769,8 +770,11 @@ unlock and relock, the blocks in between are flagged, and the decoder never
 stops.
 
 A core with its ``CORE_EN`` bit clear is stopped: its combiner, aligner and
-deskew write side are clock-gated and it takes no part in core-ID checks. With
-three enabled cores the block runs in three-core mode.
+deskew write side are clock-gated and it takes no part in core-ID checks.
+It leaves the core-ID checks in the clock after the load, but the samples it
+took before the load still pass through its aligner and are written, because
+they keep the settings they entered with. With three enabled cores the block
+runs in three-core mode.
 
 Registers
 ---------

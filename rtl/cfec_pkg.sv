@@ -46,6 +46,7 @@ package cfec_pkg;
   localparam int THRESHOLD_W = 8;
   localparam int THRESHOLDS = 3;
   localparam int COMBINER_DEPTH = 2;  // sample port to soft-bit interface, in clocks
+  localparam int ALIGNER_DEPTH = 5;  // soft-bit interface to lane output, in clocks
 
   // Window and decoder
   localparam int SLOTS = 8;

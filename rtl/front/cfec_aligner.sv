@@ -35,7 +35,7 @@ module cfec_aligner
   localparam int COUNT_LSB = 8;
   localparam int CHECK_W = 16;
   localparam int CHECK_LSB = 48;
-  localparam int LINE_STAGES = 5;  // soft-bit input to lane output
+  localparam int LINE_STAGES = ALIGNER_DEPTH;
 
   typedef logic [COMPONENTS-1:0] symbol_t;
   typedef logic [CORE_BITS-1:0] hard_word_t;
@@ -47,27 +47,36 @@ module cfec_aligner
   } align_state_e;
 
   // CLOCK GATE
-  // A disabled core gets one more edge with its local reset asserted, so the
+  // A disabled core keeps running until the samples that entered before the
+  // disable have left the lane, because they keep the settings they entered
+  // with. It then gets one more edge with its local reset asserted, so the
   // lane leaves lock and goes quiet before the clock stops.
+  localparam int DRAIN_CLOCKS = COMBINER_DEPTH + LINE_STAGES;
+
   logic core_enabled;
+  logic [DRAIN_CLOCKS-1:0] enable_line;  // enable of the samples in flight
+  logic core_running;
   logic enabled_before;
   logic local_reset;
   logic gated_clk;
 
   assign core_enabled = cfg.core_enable[CORE];
-  assign local_reset  = !rst_n || !core_enabled;
+  assign core_running = core_enabled || |enable_line;
+  assign local_reset  = !rst_n || !core_running;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      enable_line <= '0;
       enabled_before <= 1'b1;
     end else begin
-      enabled_before <= core_enabled;
+      enable_line <= {enable_line[DRAIN_CLOCKS-2:0], core_enabled};
+      enabled_before <= core_running;
     end
   end
 
   cfec_clock_gate u_clock_gate (
       .clk        (clk),
-      .enable     (core_enabled || enabled_before || !rst_n),
+      .enable     (core_running || enabled_before || !rst_n),
       .test_enable(1'b0),
       .gated_clk  (gated_clk)
   );

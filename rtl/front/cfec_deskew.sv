@@ -37,6 +37,24 @@ module cfec_deskew
     end
   end
 
+  // LANE ENABLES
+  // A write side follows the enable that the samples at its input entered
+  // with, so the data clocks in flight at a disable are still written.
+  localparam int LANE_DEPTH = COMBINER_DEPTH + ALIGNER_DEPTH;
+
+  logic [LANE_DEPTH-1:0][CORES-1:0] enable_line;
+  logic [CORES-1:0] lane_enable;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable_line <= {LANE_DEPTH{cfg.core_enable}};
+    end else begin
+      enable_line <= {enable_line[LANE_DEPTH-2:0], cfg.core_enable};
+    end
+  end
+
+  assign lane_enable = enable_line[LANE_DEPTH-1];
+
   // WRITE SIDES
   logic [CORES-1:0] read_enable;
   logic [CORES-1:0][ADDRESS_W-1:0] read_address;
@@ -66,7 +84,7 @@ module cfec_deskew
     ) u_lane (
         .clk             (clk),
         .rst_n           (rst_n),
-        .enable          (cfg.core_enable[physical]),
+        .enable          (lane_enable[physical]),
         .tick            (tick),
         .lane            (lanes[physical]),
         .read_enable     (read_enable[physical]),

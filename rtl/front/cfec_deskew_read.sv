@@ -107,6 +107,35 @@ module cfec_deskew_read
     end
   end
 
+  // BOUNDARY SETTINGS
+  // A frame is timed, decided and read with the settings in force in the
+  // boundary clock before it. An apply loads in that clock, so it governs
+  // the frames from the next boundary on.
+  logic [POSITION_W-1:0] boundary_frame;
+  logic [7:0] boundary_limit;
+  logic [7:0] boundary_margin;
+  logic [7:0] boundary_lost;
+  logic boundary_three_core;
+  logic [CORES-1:0] boundary_enable;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      boundary_frame <= POSITION_W'(FRAME_4);
+      boundary_limit <= 8'(SKEW_QPSK);
+      boundary_margin <= 8'd1;
+      boundary_lost <= '0;
+      boundary_three_core <= 1'b0;
+      boundary_enable <= '1;
+    end else if (frame_boundary) begin
+      boundary_frame <= live_frame;
+      boundary_limit <= live_limit;
+      boundary_margin <= live_margin;
+      boundary_lost <= lost_frames;
+      boundary_three_core <= three_core;
+      boundary_enable <= core_enable;
+    end
+  end
+
   // WRITE TRACKING
   // A frame being read counts the data clocks its lane wrote. Counting stops
   // when the lane starts another frame, and reads past the count are erased.
@@ -128,7 +157,6 @@ module cfec_deskew_read
   state_e state;
   logic [POSITION_W-1:0] position;
   logic [POSITION_W-1:0] frame_length;
-  logic [POSITION_W-1:0] frame_data;
   logic [15:0] read_count;
   logic [15:0] target_count;
   logic [7:0] window_clocks;
@@ -239,7 +267,7 @@ module cfec_deskew_read
             first_after_sync <= 1'b0;
           end
           if (s0_valid) begin
-            frame_length <= live_frame;
+            frame_length <= boundary_frame;
           end
         end
       endcase
@@ -326,7 +354,7 @@ module cfec_deskew_read
         end
       end
       if (frame_tick) begin
-        s0_enable <= core_enable;
+        s0_enable <= boundary_enable;
         s0_physical_mapped <= physical_mapped;
         s0_logical_mapped <= logical_mapped;
         s0_logical_source <= logical_source;
@@ -335,8 +363,6 @@ module cfec_deskew_read
   end
 
   // STAGE 1: LEADS AND FRAME CONFIGURATION
-  // The active set is taken one valid clock after the read time, so an apply
-  // loaded at the frame boundary is seen whether or not it was registered.
   logic [7:0] config_limit;
   logic [7:0] config_lost;
   logic config_three_core;
@@ -353,7 +379,6 @@ module cfec_deskew_read
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
-      frame_data <= POSITION_W'(DATA_CLOCKS_4);
       config_limit <= 8'(SKEW_QPSK);
       config_lost <= '0;
       config_three_core <= 1'b0;
@@ -369,25 +394,24 @@ module cfec_deskew_read
     end else if (tick) begin
       s1_valid <= s0_valid;
       if (s0_valid) begin
-        frame_data <= three_core ? POSITION_W'(DATA_CLOCKS_3) : POSITION_W'(DATA_CLOCKS_4);
-        config_limit <= live_limit;
-        config_lost <= lost_frames;
-        config_three_core <= three_core;
+        config_limit <= boundary_limit;
+        config_lost <= boundary_lost;
+        config_three_core <= boundary_three_core;
         for (int lane = 0; lane < CORES; lane++) begin
           lead_t age;
           age = lead_t'(s0_newest_age[lane]);
           if (s0_behind[lane]) begin
-            s1_lead[lane] <= age - lead_t'(live_frame);
+            s1_lead[lane] <= age - lead_t'(boundary_frame);
           end else if (s0_ahead[lane]) begin
-            s1_lead[lane] <= age + lead_t'(live_frame);
+            s1_lead[lane] <= age + lead_t'(boundary_frame);
           end else begin
             s1_lead[lane] <= age;
           end
           s1_far[lane] <= !(s0_same[lane] || s0_behind[lane] || s0_ahead[lane])
               || s0_newest_age[lane] == AGE_MAX;
           s1_servable[lane] <= s0_locked[lane] && s0_hit[lane]
-              && {1'b0, s0_age[lane]} <= {1'b0, live_margin} + {1'b0, live_limit};
-          s1_early[lane] <= {1'b0, s0_age[lane]} > {1'b0, live_margin} + 9'(LAG_SLACK);
+              && {1'b0, s0_age[lane]} <= {1'b0, boundary_margin} + {1'b0, boundary_limit};
+          s1_early[lane] <= {1'b0, s0_age[lane]} > {1'b0, boundary_margin} + 9'(LAG_SLACK);
         end
         s1_known <= s0_known;
         s1_enable <= s0_enable;
@@ -526,6 +550,7 @@ module cfec_deskew_read
   logic [CORES-1:0] frame_served;
   logic [CORES-1:0][1:0] frame_source;
   logic frame_discontinuity;
+  logic [POSITION_W-1:0] frame_data;  // data clocks of the frame being read
   logic frame_three_core;
 
   always_ff @(posedge clk) begin
@@ -569,6 +594,7 @@ module cfec_deskew_read
       frame_physical_served <= '0;
       frame_served <= '0;
       frame_source <= '0;
+      frame_data <= POSITION_W'(DATA_CLOCKS_4);
       frame_discontinuity <= 1'b0;
       frame_three_core <= 1'b0;
     end else if (tick) begin
@@ -583,6 +609,8 @@ module cfec_deskew_read
         frame_physical_served <= s3_physical_served;
         frame_served <= s3_served;
         frame_source <= s3_logical_source;
+        frame_data <= config_three_core ? POSITION_W'(DATA_CLOCKS_3)
+            : POSITION_W'(DATA_CLOCKS_4);
         frame_discontinuity <= first_after_sync;
         frame_three_core <= config_three_core;
       end else begin

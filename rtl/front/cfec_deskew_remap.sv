@@ -16,6 +16,9 @@ module cfec_deskew_remap
 );
 
   // ID CHECK
+  // A write side stops only when its last samples have been written, so a lane
+  // of a core that was just disabled is masked here at once.
+  logic [CORES-1:0] id_known;
   logic [2:0] enabled_cores;
   logic [CORES-1:0] alarm_next;
   logic [CORES-1:0] mapped_next;
@@ -27,15 +30,16 @@ module cfec_deskew_remap
     for (int physical = 0; physical < CORES; physical++) begin
       enabled_cores += 3'(core_enable[physical]);
     end
+    id_known = core_id_valid & core_enable;
     for (int physical = 0; physical < CORES; physical++) begin
-      alarm_next[physical] = core_id_valid[physical] && 3'(core_id[physical]) >= enabled_cores;
+      alarm_next[physical] = id_known[physical] && 3'(core_id[physical]) >= enabled_cores;
       for (int other = 0; other < CORES; other++) begin
-        if (other != physical && core_id_valid[physical] && core_id_valid[other]
+        if (other != physical && id_known[physical] && id_known[other]
             && core_id[other] == core_id[physical]) begin
           alarm_next[physical] = 1'b1;
         end
       end
-      mapped_next[physical] = core_id_valid[physical] && !alarm_next[physical];
+      mapped_next[physical] = id_known[physical] && !alarm_next[physical];
     end
   end
 

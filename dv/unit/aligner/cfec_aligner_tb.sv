@@ -7,6 +7,7 @@ module cfec_aligner_tb;
   localparam int RUNS = 8;
   localparam int FRAMES = N >= 128 ? 14 : 24;
   localparam int SETTLE_CYCLES = 20;
+  localparam int RESTART_CYCLES = COMBINER_DEPTH + ALIGNER_DEPTH + 2;  // disable outlasts the drain
   localparam int RESET_RUNS = 2;
   localparam int RESET_DELAYS = OH_CLOCKS + 2;  // reset points swept after an alignment word
   localparam int RESET_SEGMENTS = 2 * RESET_DELAYS;
@@ -260,7 +261,7 @@ module cfec_aligner_tb;
     if (index % 2 == 0) rst_n = 1'b0;
     else cfg.core_enable[1] = 1'b0;
     soft_word.valid = 1'b0;
-    repeat (3) begin
+    repeat (RESTART_CYCLES) begin
       @(negedge clk);
       check_lane();
     end
@@ -384,7 +385,7 @@ module cfec_aligner_tb;
     check_lane();
     rst_n = 1'b0;
     soft_word.valid = 1'b0;
-    repeat (3) begin
+    repeat (RESTART_CYCLES) begin
       @(negedge clk);
       check_lane();
     end
