@@ -164,7 +164,7 @@ threads.
 
 | Item | Reason |
 |---|---|
-| Core-count change fails | after CORE_EN goes from four cores to three under traffic, `top_qpsk_core_count_change_n32` sees the ID_ALARM interrupt, frames 14 and 19 that differ from the model and 77 blocks counted uncorrectable against the model's 71. At full size (`top_qpsk_core_count_change_n128`) the deskew checker fires after the apply (a frame read starts while another is being read). The design fault has not been analysed yet. |
+| Core-count change fails | at N = 32 (`top_qpsk_core_count_change_n32`) every frame, flag, interrupt and the uncorrectable count now agree with the model after `CORE_EN` goes from four cores to three, but one corrected one is counted in `CORR_ONES[3]` that the model counts in `CORR_ONES[0]` (12 against 11 and 9 against 10). The full-size case (`top_qpsk_core_count_change_n128`) has not been run since the deskew read length was made to follow the frame being read. |
 | Blocks held through a software resynchronization | in the model, a resynchronization in clean traffic (`top_qpsk_resync_n128`) lets about six blocks leave unflagged about 330 clocks after their last input symbol. The specification's Latency section exempts them, but target 1 as the requirements state it is missed for them. |
 | Synthesis of the tops not finished | `make synth SYN_BUILD=full SYN_TOP=cfec_top` has not been run, and the reduced top was stopped in technology mapping. No top has a cell count or timing yet, and the zero-flag path from the commit register through the store and the scheduler into the bank clock gates, the arbiter's budget scan and the path from `enh_strobe` to the load enables of the quantizer set are untimed. |
 | Layout covers one unit | `make pnr` is set up, but only the reduced engine bank has been laid out. The other units of `PNR_TOPS` have not been run. The gate-level checks (one top-level test on the synthesized reduced netlist, and an Icarus run from X through reset) do not exist yet. |
