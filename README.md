@@ -333,7 +333,7 @@ The blocks not yet in the table stand as follows:
 
 | Item | Reason |
 |---|---|
-| Core-count change fails | after CORE_EN goes from four cores to three under traffic, `top_qpsk_core_count_change_n32` sees the ID_ALARM interrupt, frames 14 and 19 that differ from the model and 77 blocks counted uncorrectable against the model's 71. At full size (`top_qpsk_core_count_change_n128`) the deskew checker fires after the apply (a frame read starts while another is being read). The design fault has not been analysed yet. |
+| Core-count change fails | at N = 32 (`top_qpsk_core_count_change_n32`) every frame, flag, interrupt and the uncorrectable count now agree with the model after `CORE_EN` goes from four cores to three, but one corrected one is counted in `CORR_ONES[3]` that the model counts in `CORR_ONES[0]` (12 against 11 and 9 against 10). The full-size case (`top_qpsk_core_count_change_n128`) has not been run since the deskew read length was made to follow the frame being read. |
 | Blocks held through a software resynchronization | in the model, a resynchronization in clean traffic (`top_qpsk_resync_n128`) lets about six blocks leave unflagged about 330 clocks after their last input symbol. The specification's Latency section exempts them, but target 1 as the requirements state it is missed for them. |
 | Full-size top not synthesized | `make synth SYN_BUILD=full SYN_TOP=cfec_top` was stopped after 57 minutes on a machine with a load average near 30. Reading and merging the design took 12 minutes at 2.4 GB, and the coarse synthesis had run for 44 minutes at 0.5 GB without reaching technology mapping. The full-size units have not been synthesized one by one either, so there is no full-size cell count or timing, and the full size has not been shown to go through `make synth`. |
 | Reduced top fails setup at WC | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -1,414.9 ps at WC (+736.2 ps at BC) on the path from the arbiter's `pending` flag through the crossbar's flip-tile select, which drives 1,184 flip-state loads through one buffer. It has not been fixed in the RTL, because the flow's placement buffering has not been run on it. The named paths (store zero flags, read selects, budget scan, deframer shift, `enh_strobe`) all have positive slack at both corners, and the zero-flag paths have the least at WC (+327.5 ps), which is at N = 32 only. |
