@@ -197,6 +197,8 @@ module cfec_output_stage
     end
   end
 
+  // The flags of the output register are reset, so that tlast, tuser and tkeep
+  // are known from the first clock after reset while tvalid is low.
   always_ff @(posedge clk) begin
     if (out_free) begin
       if (skid_valid) begin
@@ -204,6 +206,11 @@ module cfec_output_stage
       end else if (read_returning) begin
         out_entry <= read_entry;
       end
+    end
+    if (!presetn) begin
+      out_entry.last       <= 1'b0;
+      out_entry.user       <= '0;
+      out_entry.short_keep <= 1'b0;
     end
     if (read_returning && (skid_valid || !out_free)) begin
       skid_entry <= read_entry;
