@@ -27,7 +27,8 @@ def read_points(path):
     return points
 
 
-def read_waivers(path):
+# A line naming a cover point excludes that point, with its reason
+def read_waivers(path, excluded):
     waivers = []
     for number, line in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
         if not line.strip() or line.startswith("#"):
@@ -35,6 +36,9 @@ def read_waivers(path):
         where, _, reason = line.partition("|")
         if not reason.strip():
             sys.exit(f"{path}:{number}: a waiver needs a reason after '|'")
+        if where.strip().startswith("c_"):
+            excluded[where.strip()] = reason.strip()
+            continue
         file_name, _, lines = where.strip().partition(":")
         first, _, last = lines.partition("-")
         low = int(first) if first else 0
@@ -70,7 +74,8 @@ def main():
     arguments = parser.parse_args()
 
     points = read_points(arguments.database)
-    waivers = read_waivers(arguments.waivers)
+    excluded = {}
+    waivers = read_waivers(arguments.waivers, excluded)
     failed = False
 
     # LINES AND BRANCHES
@@ -134,6 +139,15 @@ def main():
             hits[point.get("o", "")] += point["count"]
     listed = re.findall(r"``(c_[a-z0-9_]+)``", pathlib.Path(arguments.plan).read_text())
     listed = list(dict.fromkeys(listed))
+    for name in [name for name in listed if name in excluded]:
+        if hits.get(name, 0):
+            print(f"warning: excluded cover point {name} is hit, so its exclusion can go")
+        print(f"excluded cover point {name}: {excluded[name]}")
+    for name in sorted(set(excluded) - set(listed)):
+        print(f"FAIL excluded cover point {name} is not in the test plan")
+        failed = True
+    planned = set(listed)
+    listed = [name for name in listed if name not in excluded]
     for name in listed:
         if name not in hits:
             print(f"FAIL cover point {name} is in no database")
@@ -141,7 +155,7 @@ def main():
             print(f"FAIL cover point {name} not hit")
     hit = sum(hits.get(name, 0) > 0 for name in listed)
     failed = failed or hit < len(listed)
-    for name in sorted(set(hits) - set(listed)):
+    for name in sorted(set(hits) - planned):
         print(f"warning: cover point {name} is not in the test plan")
     print(f"cover points hit: {hit} of {len(listed)}")
 
