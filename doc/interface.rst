@@ -532,7 +532,7 @@ decision, because no decode in flight can then commit.
 Latency
 -------
 
-A block leaves the window when the seventh block after it has been filled, so
+A block leaves the window once the sixth block after it has been filled, so
 its latency follows the arrival of the later blocks and never the error load.
 In steady traffic that is six intervals plus fixed pipeline delays, and the
 time from a block's last input symbol (on the latest lane) to its last payload
