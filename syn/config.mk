@@ -31,7 +31,12 @@ export SYNTH_CANONICALIZE_TCL = $(SYN_ROOT)/syn/dedup_modules.tcl
 # A store entry and a flip row are below the flow's keep size, but mapping them
 # once rather than inside every store and slot keeps ABC off the wide XOR
 # sums, where its choice computation takes tens of minutes per store.
-export SYNTH_KEEP_MODULES = cfec_synd_store_entry cfec_window_flip_row
+# The flow stops on a kept module that the top does not hold, so each is kept
+# only under the tops that instantiate it.
+store_tops := cfec_top cfec_decoder cfec_synd_store cfec_synd_store_slot
+window_tops := cfec_top cfec_decoder cfec_window cfec_window_slot
+export SYNTH_KEEP_MODULES = $(if $(filter $(store_tops),$(SYN_TOP)),cfec_synd_store_entry) \
+	$(if $(filter $(window_tops),$(SYN_TOP)),cfec_window_flip_row)
 export ADDER_MAP_FILE =
 
 # The memory check also counts constant tables. It is raised to the engine's
