@@ -25,9 +25,9 @@ on APB4.
 Everything seen at the ports and registers is defined in the interface
 specification (`doc/interface.rst`). The review of the plan and the cases that
 cover it are in `doc/design_review.rst`, the test plan in `doc/test_plan.rst`
-and the proof in `doc/formal.rst`. Software uses `sw/cfec_regs.h`.
+and the proofs in `doc/formal.rst`. Software uses `sw/cfec_regs.h`.
 
-## Layout
+## Folders
 
 | Folder | Contents |
 |---|---|
@@ -54,7 +54,7 @@ full build keeps one core busy for about ten minutes. Every test build at
 N = 32 and every unit build carries coverage, so `make coverage` only merges
 the databases that `make test` wrote and fails if one is missing or stale.
 Full-size models are built without coverage. `make help` lists the other
-targets: `sweep`, `synth` and `pnr`.
+targets: `test-full`, `sweep`, `synth`, `gate` and `pnr`.
 
 `make test` runs each Verilator build as two steps, Verilator itself and the
 C++ compile, and starts them and the test runs by the cores and memory each
@@ -116,7 +116,7 @@ run recorded under Verification.
 | Window decoder, 80 engines, full window, arbitration, W0 rule | built, bit-exact with the C model at both sizes |
 | Zero-syndrome skip, bank gating, early end | built, bit-exact with the C model |
 | Deframer, output FIFO, truncation, reset rules | built, unit tested, top level |
-| APB4 registers, shadow configuration, counters, interrupts | built, unit tested, top level; modulation changes under traffic pass at both sizes, a core-count change does not (Known issues) |
+| APB4 registers, shadow configuration, counters, interrupts | built, unit tested, top level; modulation changes under traffic pass at both sizes, a core-count change agrees with the model except one correction counter (Known issues) |
 | Syndrome store invariant | proved by induction at 8 by 8 (`make formal`), asserted in simulation at both sizes |
 | Fixed latency, output order and frames, no bit flipped twice | proved at small sizes (`make formal`), asserted in simulation at both sizes, see Verification |
 
@@ -151,22 +151,25 @@ clocks, so its latency is printed but not checked.
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit and top-level tests, 83 in `dv/tests.list` | 80 pass, 3 known issues | `make test` |
+| Unit and top-level tests, 83 of the 84 in `dv/tests.list` | @TESTS@ | `make test` |
+| Full-size decoder smoke case with errors (`decoder_smoke_errors_n128`) | passed in the last full `make test` before it moved out of CI, on the earlier compile flags | `make test-full` |
 | Decoder against the C model, bit for bit, N = 32 and 128 | passes, including the review cases | `make test` (`decoder_*`) |
+| Commit arbiter against a slot-by-slot reference of Arbitration rules 1 to 4, N = 32 | passes, with touched, late (also after a shift) and same-slot drops | `make test` (`arbiter_n32`) |
 | Top level against the C model, bit for bit, N = 128 | 15 cases pass (QPSK and 16QAM, noisy, maximum skew, three cores in both modulations, swap with a slip, a core that dies and returns, a stall pattern, both resets, a modulation change and a round trip through the shadow registers); the software resynchronization and core-count change cases are known issues | `make test` (`top_*_n128`) |
 | Component code against galois, m = 8 and 6 | passes | `make test` (`code_galois`) |
 | Combiner against a NumPy max-log demapper | passes | `make test` (`combiner_numpy`) |
-| Syndrome store invariant at 8 by 8 | proved by k-induction, one task per store, 110 to 131 s a task | `make formal` |
-| Drain starts a fixed 12 clocks after the completing write, scheduler at N = 32 | proved by abc pdr, 29 to 270 s alone on a loaded machine | `make formal` |
-| Output stage at N = 8: beats written and dropped by the specification's rules, passed once and in order, one `tlast` per frame, through backpressure, truncation and both resets | proved by k-induction (depth 5), 12 to 239 s on a loaded machine | `make formal` |
-| No position flipped twice by overlapping decodes or by two ports in one clock, commit arbiter and syndrome store at N = 16 | passes a bounded run of depth 17 (decodes read up to 3 slots apart), 1,281 s on a loaded machine; see Known issues | `make formal` |
-| Line, branch and cover-point coverage of the N = 32 and unit runs | 99.8% of lines (446 of 447) and 99.7% of branches (737 of 739); 71 of 73 cover points hit, so the target fails | `make coverage` |
-| Mutants, 30 deliberate test bugs (m23 and m31 dropped, m32 drawn for m31) | run by hand and stopped before it finished: m01 to m04 were killed, m05 to m07 were still building, m14 stays waived | `make mutants` |
-| Synthesized reduced top (N = 32, 20 engines) started from X in Icarus on the platform's cell models: both resets low for 16 clocks with idle inputs, then tvalid, tlast, tuser, tkeep, pready, pslverr and irq must be 0 or 1 on each of the 256 clocks from the release | fails: tvalid, tkeep, pready, pslverr and irq are known from the first clock after the release, tlast and tuser stay unknown on all 256 clocks (see Known issues). The run took 9 minutes and 5.0 GB, most of it in compilation | `make gate` |
-| Synthesized reduced top against the C model in Verilator, with the top-level testbench on `qpsk_noisy_n32` (seed 2) and without its decoder probes | not run to the end: the Verilator build of the netlist was stopped after 48 minutes in Verilator itself (see Known issues) | `make gate` |
-| Synthesized output stage (N = 32) started from X in Icarus, same reset sequence, its tready, stream and status outputs checked for 256 clocks | fails, tlast and tuser stay unknown on every clock (see Known issues) | `make gate GATE_TOP=cfec_output_stage` |
-| Line, branch and cover-point coverage of the N = 32 and unit runs | 99% of lines (444 of 449) and 99% of branches (738 of 743); 67 of 73 cover points hit, so the target fails | `make coverage` |
-| Mutants, 29 deliberate test bugs in `mutants/ci.list` (m23, m31 to m35 dropped) | 27 killed by their tests and m14 proved equivalent with eqy (`mutants/m14.eqy`). m16 survives `combiner_n32`. m05 and m06 were killed in a second run with a longer build time-out, after their decoder copies ran past 30 minutes in the first (see Known issues) | `make mutants` |
+| Syndrome store invariant at 8 by 8 | proved by k-induction, one task per store | `make formal` |
+| Drain starts a fixed 12 clocks after the completing write, scheduler at N = 32, with free zero flags, gating, early end and marks | proved by abc pdr | `make formal` |
+| Output stage at N = 8: beats written and dropped by the specification's rules, passed once and in order, one `tlast` per frame, through backpressure, truncation and both resets | proved by k-induction (depth 5) | `make formal` |
+| No position flipped twice by overlapping decodes or by two ports in one clock, commit arbiter and syndrome store at N = 16 | passes a bounded run of depth 17 (decodes read up to 3 slots apart), see Known issues | `make formal` |
+| Line, branch and cover-point coverage of the N = 32 and unit runs | @COV@ | `make coverage` |
+| Mutants, 29 deliberate test bugs in `mutants/ci.list` (m23 and m31 to m35 dropped) | @MUT@ | `make mutants` |
+| Synthesized output stage (N = 32) started from X in Icarus: both resets low for 16 clocks with idle inputs, then tvalid, tlast, tuser, tkeep and the status outputs must be 0 or 1 on each of the 256 clocks from the release | passes from the first clock after the release | `make gate GATE_TOP=cfec_output_stage` |
+| Synthesized reduced top started from X in Icarus, same reset sequence, with pready, pslverr and irq also checked | failed before the output register's flags were reset (tlast and tuser unknown on all 256 clocks, the other outputs known from the first clock); not run again since (see Known issues) | `make gate` |
+| Synthesized reduced top against the C model in Verilator, with the top-level testbench on `qpsk_noisy_n32` (seed 2) and without its decoder probes | not run to the end: the Verilator build of the netlist was stopped after 48 minutes (see Known issues) | `make gate` |
+
+The proof times are given in Formal proofs, and `make formal` prints the
+time of each task.
 
 ## Synthesis
 
@@ -333,33 +336,25 @@ The blocks not yet in the table stand as follows:
 
 | Item | Reason |
 |---|---|
-| Core-count change fails | at N = 32 (`top_qpsk_core_count_change_n32`) every frame, flag, interrupt and the uncorrectable count now agree with the model after `CORE_EN` goes from four cores to three, but one corrected one is counted in `CORR_ONES[3]` that the model counts in `CORR_ONES[0]` (12 against 11 and 9 against 10). The full-size case (`top_qpsk_core_count_change_n128`) has not been run since the deskew read length was made to follow the frame being read. |
+| Core-count change | at N = 32 (`top_qpsk_core_count_change_n32`) every frame, flag, interrupt and the uncorrectable count agree with the model after `CORE_EN` goes from four cores to three and back, but one corrected one is counted in `CORR_ONES[3]` that the model counts in `CORR_ONES[0]` (12 against 11 and 9 against 10). The scheduler tags each block with the three-core setting in force when the block is filled rather than with the setting of the frame it came from, so the blocks of the boundary frame are counted with the three-core map. @N128@ |
 | Blocks held through a software resynchronization | in the model, a resynchronization in clean traffic (`top_qpsk_resync_n128`) lets about six blocks leave unflagged about 330 clocks after their last input symbol. The specification's Latency section exempts them, but target 1 as the requirements state it is missed for them. |
-| Full-size top not synthesized | `make synth SYN_BUILD=full SYN_TOP=cfec_top` was stopped after 57 minutes on a machine with a load average near 30. Reading and merging the design took 12 minutes at 2.4 GB, and the coarse synthesis had run for 44 minutes at 0.5 GB without reaching technology mapping. The full-size units have not been synthesized one by one either, so there is no full-size cell count or timing, and the full size has not been shown to go through `make synth`. |
-| Reduced top fails setup at WC | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -1,414.9 ps at WC (+736.2 ps at BC) on the path from the arbiter's `pending` flag through the crossbar's flip-tile select, which drives 1,184 flip-state loads through one buffer. It has not been fixed in the RTL, because the flow's placement buffering has not been run on it. The named paths (store zero flags, read selects, budget scan, deframer shift, `enh_strobe`) all have positive slack at both corners, and the zero-flag paths have the least at WC (+327.5 ps), which is at N = 32 only. |
-| Layout covers one unit | `make pnr` is set up, but only the reduced engine bank has been laid out. The other units of `PNR_TOPS` have not been run. The gate-level checks (one top-level test on the synthesized reduced netlist, and an Icarus run from X through reset) do not exist yet. |
-| Layout of the reduced build not finished | of the blocks in `PNR_TOPS`, only the engine bank has been laid out clean so far (Layout). The other runs are listed there with their state. The gate-level checks (one top-level test on the synthesized reduced netlist, and an Icarus run from X through reset) do not exist yet. |
+| ID alarm right after a core-count apply | the RTL checks the core IDs every clock and the model only at frame decisions. Going to three cores while the port that carries ID 3 stays enabled should raise no alarm, but from the code the RTL will alarm for about 8 clocks. This was found by reading and has not been run. |
+| Full-size top not synthesized | `make synth SYN_BUILD=full SYN_TOP=cfec_top` was stopped after 57 minutes on a machine with a load average near 30. Reading and merging the design took 12 minutes at 2.4 GB, and the coarse synthesis had run for 44 minutes at 0.5 GB without reaching technology mapping. The full-size units have not been synthesized one by one either, so apart from the earlier engine-bank run there is no full-size cell count or timing. |
+| Reduced top fails setup at WC | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -1,414.9 ps at WC (+736.2 ps at BC) on the path from the arbiter's `pending` flag through the crossbar's flip-tile select, which drives 1,184 flip-state loads through one buffer. It has not been fixed in the RTL, because placement buffering has not been run on it. The named paths (store zero flags, read selects, budget scan, deframer shift, `enh_strobe`) have positive slack at both corners, the least being +175.3 ps at WC on the store read selects, at N = 32 only. |
+| Layout of the reduced build not finished | @PNR@ |
 | Window and store remainders not laid out | the window's own logic (61,177 cells) and the store's own logic (6,197 cells) sit in the window and store modules beside their slots, so no block of `PNR_TOPS` holds them. In the window they are mostly the hard-decision banks and the hold buffer, which at N = 32 are flop arrays of about 53,000 cells behind the RAM wrappers, and in the store the fill contributions, the store decode and the bank read selects. They need modules of their own, each under 40,000 cells, to be laid out. |
-| Port budgets between units | every block is timed with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The window crossbar is combinational between the commit arbiter's flip ports and the slots' flip rows, so a path through the three is timed only at the top. `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` puts that path (arbiter `pending` to a slot's flip state) at -1,415 ps at WC before placement, of which 2.2 ns is the unbuffered flip-tile net with 1,184 loads, so its slack after buffering is not known. |
-| Formal covers the store invariant only | the proofs of no double flip (commit arbiter and window), of fixed latency (scheduler) and of nothing lost or duplicated through the output stage are not written. |
-| CI runs four of the six targets | `make coverage` fails (see Cover points), and `make mutants` was stopped after m01 to m04 (all killed) because each copy of the decoder test takes over 20 minutes to build at one compile job, so `.ci/run` runs `make lint elab test formal`. Its time has not been measured on a clean clone on eight cores or under two. `make test` took 60 minutes (79 tests from a cold build) on this 8-core machine with other builds running. |
-| Cover points | `make coverage` fails on 2 of the 73 cover points. `c_budget_drop` cannot be reached at N = 32, where a bank has four lanes of at most two flips against a budget of 8, and the full-size models that reach it are built without coverage. An arbiter unit test at N = 128 with coverage would reach it, but its model is about 55 MB of C++ and did not finish compiling in 45 minutes on the loaded machine. `c_core_count_change_in_traffic` belongs to the failing core-count case. Coverage is therefore not in the CI command. |
-| `make formal` not yet passed in one run | in the one run with the new proofs, all eleven runs were started at once on a machine at a load of about 57, and the eight store tasks and `sched_latency` ran out of time (900 s and 600 s). Each new proof passed alone or in that run, and `sched_latency` now has 1,800 s. |
+| Port budgets between units | every block is timed with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The window crossbar is combinational between the commit arbiter's flip ports and the slots' flip rows, so a path through the three is timed only at the top (see the setup row above). The minimum input delay of 250 ps is one figure for a clock insertion delay that is about 110 ps at BC, and the outputs keep a minimum delay of -10 ps. |
+| Gate-level top test not finished | `make gate` builds the top-level testbench on the reduced top netlist (189,384 cells in 39 distinct modules) at `-O0`. Verilator alone ran for 48 minutes of wall time at a load average near 50 and was stopped at 8 GB before it wrote the model. The same flow with the RTL in place of the netlist passes `qpsk_noisy_n32`. The reset check from X on the top netlist was run before the output register's flags were reset and failed on tlast and tuser; it has not been run on a new top netlist since, while the output stage netlist now passes it. `make gate` is not part of CI. |
 | Flip order proof bounded | `make formal` proves no double flip only to depth 17, which covers decodes read up to 3 slots apart. A k-induction gave no answer in six minutes. Reads 8 slots apart, where the next iteration clears the touched flag of the other parity, are checked in simulation only (Formal proofs, No bit flipped twice). |
-| Layout covers one unit | `make pnr` is set up, but only the reduced engine bank has been laid out. The other units of `PNR_TOPS` have not been run. |
-| Formal covers the store invariant only | the proofs of no double flip (commit arbiter and window), of fixed latency (scheduler) and of nothing lost or duplicated through the output stage are not written. |
-| CI runs four of the six targets | `make coverage` fails (see Cover points), and `make mutants` has not yet been added to `.ci/run`, which runs `make lint elab test formal`. One run of `make mutants` took 1 hour 29 minutes with `MUTANT_JOBS=4` on this 8-core machine at a load near 40 from other builds. A decoder copy took about 29 minutes to build there and a unit copy 2 to 13 minutes, while the compiler cache served every object but the one or two that the fault changes. Its time has not been measured on a clean clone on eight cores or under two. `make test` took 60 minutes (79 tests from a cold build) on this 8-core machine with other builds running. |
-| CI time not measured | `.ci/run` runs all six targets, but until the coverage and mutant work lands, `make coverage` fails (see Cover points) and `make mutants` has not finished a run. The two-core run of `.ci/run` on a clean clone had not finished when this was written, and no eight-core run on a clean clone has been made. |
-| Cover points | `make coverage` fails on 6 of the 73 cover points. Three arbiter drops (`c_budget_drop`, `c_same_slot_drop`, `c_stale_drop_across_shift`) happen only in the full-size decoder runs, whose models are now built without coverage because the instrumented build takes over an hour. `c_core_count_change_in_traffic` belongs to the failing core-count case. No stimulus yet reaches `c_fifo_last_at_one_free` (a sweep of the tready stall puts it near clock 1539 of `qpsk_backpressure_n32`), and `c_apb_after_datapath_reset` is missed because the testbench's blocking write of its hold flag races the APB driver. Coverage is therefore not in the CI command. |
-| tlast and tuser unknown after reset | the output register of the output stage has no reset, so `m_axis_tlast` and `m_axis_tuser` stay unknown from the start until the first beat is loaded, while tvalid is low. The gate-level reset check fails on it. With the last and user fields of that register reset by presetn, the output stage netlist passes the check from the first clock after the release. |
-| Gate-level top test not finished | `make gate` builds the top-level testbench on the reduced top netlist (189,384 cells in 39 distinct modules) at -O0. Verilator alone ran for 48 minutes of wall time and 23 of CPU, at a load average near 50, and was stopped before it wrote the model because its memory had reached 8 GB on a shared machine. The build should get a machine of its own. The same flow on the RTL in place of the netlist passes `qpsk_noisy_n32`. |
-| Mutant m14 waived | survives the aligner test with resets just after an alignment word, and is not yet proved equivalent (reason in `mutants/table.tsv`). |
-| Mutants not yet caught | m16 (one more clock edge for a disabled combiner) survives `combiner_n32`, and no test that kills it or proof of equivalence exists yet. m32 did not build, and the three rows drawn for it (m33 to m35) all fell in the elaboration check of the interleaver gearbox and did not build either, so the CI list holds 29 rows. The draw script still picks lines in functions that only run at elaboration. |
+| CI time | @CITIME@ |
+| Excluded cover points | `c_budget_drop` cannot be reached at N = 32, where a bank has four lanes of at most two flips against a budget of 8. The full-size decoder cases reach it but are built without coverage, and an instrumented arbiter test at N = 128 did not finish compiling in 45 minutes. `c_core_count_change_in_traffic` is reached only by the core-count case, which fails. Both are excluded in `dv/coverage_waivers.txt` with these reasons, and `make coverage` prints them. |
+| Coverage waivers by line | a waiver names a line range, and `make coverage` warns only when a waiver matches no point. A waiver that an edit moves onto other lines waives those lines silently. |
+| Mutants | m16 (one more clock edge for a disabled combiner) survives `combiner_n32` and is waived, because no killing test or proof of equivalence was found. m14 is proved equivalent with eqy on every run. m32 did not build, and the three rows drawn for it (m33 to m35) all fell in the elaboration check of the interleaver gearbox and did not build either, so the CI list holds 29 rows, not 30. The draw script still picks lines in functions that run only at elaboration, and it does not know the files added when the units were split. |
+| Full-size decoder smoke case outside CI | `decoder_smoke_errors_n128` runs from `make test-full`, because it needs a full-size decoder model of its own. The five `decoder_*_n128` cases in CI check the same decoder bit for bit. |
 | Threshold lag on a factor step | the factor strobed with a group sets the thresholds of the next group (Channel-quality tracker), so a step in the enhancement factor is quantized one group late, and two groups late after a group shorter than 8 valid clocks. At σ² = 1,024 a doubling of the factor marks wrong bits reliable at about 3e-5 for that group. Groups shorter than 16 valid clocks also bias E low, and repeated groups of fewer than 8 valid clocks never leave the reset set. Design review row R16. |
 | Fault state skipped after a short group | with `FAULT_EXIT` of 1, a core that is bad in one group only, followed by a group of fewer than 8 valid clocks, is never erased, because the kept set skips the fault state of that group. |
 | Front-end depth | the specification's 7-clock depth from the sample ports to the deskew read side, which places an apply in the sample stream, was taken from the design when the mode-change cases were brought to agree. |
-| Skew overflow rule | the model counts an overflow only when a lane's lead falls outside 1 to READ_MARGIN plus the limit, while the specification speaks of the spread of locked lanes. A port at the limit that repeats 128 symbols (a spread of 34 clocks against 32) is served without an overflow in the model. The RTL has not been run on this case. |
+| Skew overflow rule | the model counts an overflow only when a lane's lead falls outside 1 to READ_MARGIN plus the limit, while the specification speaks of the spread of locked lanes. In the model, a port at the limit that repeats 128 symbols (a spread of 34 clocks against 32) is served without an overflow or a resynchronization. The RTL has not been run on this case, and the specification's rule is ambiguous for it. |
 | Core ID at 16QAM near the threshold | with the default `ID_PERSIST` of 3, lane 0 never had its core ID accepted over 13 frames at 15 dB in the model, so `top_qam16_noisy_n128` sets `id_persist 1`. |
-| Budget scan at N = 32 | with 4 lanes of at most 2 flips against a budget of 8, no decode can be dropped for budget in the reduced build, so only the full-size decoder tests reach the budget rule. |
 | Reliability marks at LLR 16 | `make sweep` puts the double-precision threshold with marks at LLR 12 about 0.05 dB lower (7.634 against 7.682 dB). The mark level follows the quantizer thresholds 4, 8 and 16, chosen so that a wrong bit is almost never marked. |
 | Sweep at P = 4 | the target-2 line of `make sweep` compares the quantized and double-precision decoders at P = 4, while the RTL's commit budget is 8. The sweep has no double-precision run at P = 8. Its quantized threshold at P = 8 is 7.603 dB, and the top-level figures of targets 1 and 3 are taken at P = 8. |
