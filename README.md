@@ -336,7 +336,7 @@ The blocks not yet in the table stand as follows:
 
 | Item | Reason |
 |---|---|
-| Core-count change | at N = 32 (`top_qpsk_core_count_change_n32`) every frame, flag, interrupt and the uncorrectable count agree with the model after `CORE_EN` goes from four cores to three and back, but one corrected one is counted in `CORR_ONES[3]` that the model counts in `CORR_ONES[0]` (12 against 11 and 9 against 10). The scheduler tags each block with the three-core setting in force when the block is filled rather than with the setting of the frame it came from, so the blocks of the boundary frame are counted with the three-core map. @N128@ |
+| Core-count change | at N = 32 (`top_qpsk_core_count_change_n32`) every frame, flag, interrupt and the uncorrectable count agree with the model after `CORE_EN` goes from four cores to three and back, but one corrected one is counted in `CORR_ONES[3]` that the model counts in `CORR_ONES[0]` (12 against 11 and 9 against 10). The scheduler tags each block with the three-core setting in force when the block is filled rather than with the setting of the frame it came from, so the blocks of the boundary frame are counted with the three-core map. The full-size case (`top_qpsk_core_count_change_n128`) agrees on every frame, flag and interrupt too and differs in the same counters (`CORR_ONES[0]` 158 against 171). |
 | Blocks held through a software resynchronization | in the model, a resynchronization in clean traffic (`top_qpsk_resync_n128`) lets about six blocks leave unflagged about 330 clocks after their last input symbol. The specification's Latency section exempts them, but target 1 as the requirements state it is missed for them. |
 | ID alarm right after a core-count apply | the RTL checks the core IDs every clock and the model only at frame decisions. Going to three cores while the port that carries ID 3 stays enabled should raise no alarm, but from the code the RTL will alarm for about 8 clocks. This was found by reading and has not been run. |
 | Full-size top not synthesized | `make synth SYN_BUILD=full SYN_TOP=cfec_top` was stopped after 57 minutes on a machine with a load average near 30. Reading and merging the design took 12 minutes at 2.4 GB, and the coarse synthesis had run for 44 minutes at 0.5 GB without reaching technology mapping. The full-size units have not been synthesized one by one either, so apart from the earlier engine-bank run there is no full-size cell count or timing. |
