@@ -9,9 +9,11 @@ reference written from the interface specification. Expected values never come
 from the design. Bound checker modules carry the assertions, and they are on
 in every run.
 
-Every test is a line of ``dv/tests.list`` and runs with ``make test``. A test
-that fails stays in the list with its reason in the third column until it is
-fixed. Seeds are fixed, so every run of a test sees the same stimulus.
+Every test is a line of ``dv/tests.list`` and runs with ``make test``, except
+``decoder_smoke_errors_n128``, which needs a full-size decoder model of its own
+and runs with ``make test-full`` outside CI. A test that fails stays in the
+list with its reason in the third column until it is fixed. Seeds are fixed,
+so every run of a test sees the same stimulus.
 
 Testbenches
 -----------
