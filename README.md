@@ -95,8 +95,14 @@ yet because the tests have not been run on such a build.
 | Run | Cores | Load average | Wall time | CPU time |
 |---|---|---|---|---|
 | `make test TEST_JOBS=3` on the 52 cases below full size, from a cold build | 3 | 30 to 60 | 60 min | 2,003 s |
-| `taskset -c 0,1 .ci/run` on a clean clone with an empty compiler cache | 2 | 42 at start | not finished | |
-| `.ci/run` on a clean clone | 8 | | not run | |
+| `taskset -c 0,1 .ci/run` on a clean clone with an empty compiler cache, before the proofs, coverage stimulus and mutant run were merged | 2 | 42 at start | stopped in `make test`, after `make lint` and `make elab` had taken 49 min | |
+| `.ci/run` on a clean clone with an empty home and compiler cache, all six targets | 8 | 10 to 18, with two layouts and two syntheses beside it | 46 min 39 s | 9,956 s |
+
+In the eight-core run, `make test` took 22 minutes (83 tests), `make formal`
+about 4 minutes (the store tasks 191 to 218 s each, `flip_order` 177 s) and
+`make mutants` about 8 minutes. The six targets used 9,956 CPU seconds, so
+two cores need at least 83 minutes for them. A whole run on two cores has
+not been made, and the half-hour aim on eight cores is missed (Known issues).
 
 `make test-full` runs `decoder_smoke_errors_n128` apart from CI. Its model
 is a full-size decoder of its own, a third of the full-size build time, while
@@ -151,7 +157,7 @@ clocks, so its latency is printed but not checked.
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit and top-level tests, 83 of the 84 in `dv/tests.list` | @TESTS@ | `make test` |
+| Unit and top-level tests, 83 of the 84 in `dv/tests.list` | 80 pass, 3 known issues | `make test` |
 | Full-size decoder smoke case with errors (`decoder_smoke_errors_n128`) | passed in the last full `make test` before it moved out of CI, on the earlier compile flags | `make test-full` |
 | Decoder against the C model, bit for bit, N = 32 and 128 | passes, including the review cases | `make test` (`decoder_*`) |
 | Commit arbiter against a slot-by-slot reference of Arbitration rules 1 to 4, N = 32 | passes, with touched, late (also after a shift) and same-slot drops | `make test` (`arbiter_n32`) |
@@ -162,8 +168,8 @@ clocks, so its latency is printed but not checked.
 | Drain starts a fixed 12 clocks after the completing write, scheduler at N = 32, with free zero flags, gating, early end and marks | proved by abc pdr | `make formal` |
 | Output stage at N = 8: beats written and dropped by the specification's rules, passed once and in order, one `tlast` per frame, through backpressure, truncation and both resets | proved by k-induction (depth 5) | `make formal` |
 | No position flipped twice by overlapping decodes or by two ports in one clock, commit arbiter and syndrome store at N = 16 | passes a bounded run of depth 17 (decodes read up to 3 slots apart), see Known issues | `make formal` |
-| Line, branch and cover-point coverage of the N = 32 and unit runs | @COV@ | `make coverage` |
-| Mutants, 29 deliberate test bugs in `mutants/ci.list` (m23 and m31 to m35 dropped) | @MUT@ | `make mutants` |
+| Line, branch and cover-point coverage of the N = 32 and unit runs | 99.8% of lines (449 of 450) and 99.7% of branches (744 of 746); 71 of the 73 planned cover points hit, and the other two excluded with their reasons (Known issues) | `make coverage` |
+| Mutants, 29 deliberate test bugs in `mutants/ci.list` (m23 and m31 to m35 dropped) | 27 killed by their tests, m14 proved equivalent with eqy (`mutants/m14.eqy`), m16 waived (Known issues) | `make mutants` |
 | Synthesized output stage (N = 32) started from X in Icarus: both resets low for 16 clocks with idle inputs, then tvalid, tlast, tuser, tkeep and the status outputs must be 0 or 1 on each of the 256 clocks from the release | passes from the first clock after the release | `make gate GATE_TOP=cfec_output_stage` |
 | Synthesized reduced top started from X in Icarus, same reset sequence, with pready, pslverr and irq also checked | failed before the output register's flags were reset (tlast and tuser unknown on all 256 clocks, the other outputs known from the first clock); not run again since (see Known issues) | `make gate` |
 | Synthesized reduced top against the C model in Verilator, with the top-level testbench on `qpsk_noisy_n32` (seed 2) and without its decoder probes | not run to the end: the Verilator build of the netlist was stopped after 48 minutes (see Known issues) | `make gate` |
@@ -202,15 +208,25 @@ choices took 69 seconds), and the earlier run took about 18 minutes per slot.
 |---|---|---|---|---|
 | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` | 509,725 | 6 fakeregfile_128x64 | -1,414.9 / +736.2 ps | 23:36 / 1.5 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_top` | not finished | | | stopped after 57 minutes, before technology mapping (2.4 GB peak) |
-| `make synth SYN_BUILD=full SYN_TOP=cfec_engine_bank` | 75,574 (16 engines of 3,252) | not counted | +1,825 / +2,151 ps | 3:47 / 0.5 GB |
+| `make synth SYN_BUILD=full SYN_TOP=cfec_synd_store` | 909,940 (8 slots of 105,564, 1,024 entries of 684) | none | +1,807.5 / +2,149.4 ps; -974.5 / +49.1 ps from the commit port to the zero flags | 8:32 / 2.3 GB |
+| `make synth SYN_BUILD=full SYN_TOP=cfec_window` | 1,519,712 (8 slots of 158,487, crossbar 162,126) | 8 fakeram7_64x256, 16 fakeregfile_64x64 | +1,603.9 / +2,065.5 ps | 8:13 / 4.4 GB |
+| `make synth SYN_BUILD=full SYN_TOP=cfec_engine_bank` | 76,066 (16 engines of 3,283) | none | +1,828.6 / +2,155.8 ps | 4:28 / 0.5 GB |
+The reduced top and the full-size top were run on this 8-core machine with a
+load average near 30, and the full-size units at a load average of 10 to 18.
+Times cover synthesis, and the timing steps take a few minutes more (about 14
+for the reduced top). Slack is taken over register paths, and the paths from
+the reset inputs are left out because the resets are unbuffered until
+placement (-3,397.9 / -544.6 ps in the reduced top). Hold slack with ideal
+clocks is -1.9 ps at WC and -11.9 ps at BC in the reduced top.
 
-The engine bank row is an earlier run, made before the module merge, and is
-the only full-size figure so far. The reduced run was made on this 8-core
-machine with a load average near 30. Its time covers synthesis, and the
-timing steps took about 14 minutes more. Its slack is taken over register
-paths. The paths from the reset inputs are reported apart (-3,397.9 / -544.6
-ps) because the resets are unbuffered until placement. Hold slack with ideal
-clocks is -1.9 ps at WC and -11.9 ps at BC.
+The full-size top did not finish, so the full size was synthesized unit by
+unit from the same config. Each unit is timed with 30 percent of the period
+outside each side of its ports, which is pessimistic for a path that runs
+through the unit from port to port. In the full-size store that path is the
+zero flag, from the arbiter's commit port through the entry update, the
+17-input XOR and the 2,176-input OR to `control.zero` (-974.5 ps at WC). In the
+reduced top the same path has +327.5 ps at WC from register to register, and
+at full size it has not been timed from register to register (Known issues).
 
 Cells per unit in the reduced top (`make synth SYN_BUILD=reduced
 SYN_TOP=cfec_top`):
@@ -305,6 +321,8 @@ net or a negative slack.
 | Block | Cells | Area | Utilization | Setup slack WC / BC | Hold slack WC / BC | DRC | Unrouted | Run time / memory |
 |---|---|---|---|---|---|---|---|---|
 | `cfec_engine_bank` | 7,932 | 1,006 um² | 42% | +1,166.8 / +1,466.6 ps | +19.3 / +8.2 ps | 0 | 0 | 2:54 / 3.0 GB |
+| `cfec_aligner` | 6,484 | 903 um² | 44% | +1,117.2 / +1,447.3 ps | +36.5 / +8.8 ps | 0 | 0 | 1:46 / 3.6 GB |
+| `cfec_output_stage` | 1,646 and 2 macros | 731 um² | 42% | +828.3 / +893.7 ps | +83.0 / +5.2 ps | 0 | 0 | 0:10 / 2.0 GB |
 
 Every row was measured with `make pnr PNR_TOPS=<block>`, except the engine
 bank, which was started by hand with the same flow call, timing step and
@@ -321,16 +339,19 @@ delay, which is the stricter check. Setup depends on neither change.
 
 The blocks not yet in the table stand as follows:
 
+- `cfec_window_slot` was still in detailed routing after more than two hours
+  when the runs were stopped, and `cfec_tracker` was in placement.
 - `cfec_window_xbar` failed in pin placement (6,521 ports against 2,980
-  positions on M4 and M5) and is queued again with the current pin setting.
+  positions on M4 and M5). It has not been run again with the current pin
+  setting.
 - `cfec_combiner` failed in clock tree synthesis. Its 248 input paths missed
   hold by up to 210 ps at WC against the 20 ps minimum input delay, and the
-  repair stopped at the flow's buffer limit. It is queued again with the
-  current SDC, under which the same clock tree step finds no hold violation.
-- `cfec_window_slot` and `cfec_aligner` are running.
+  repair stopped at the flow's buffer limit. Under the current SDC the same
+  clock tree step finds no hold violation, but the layout has not been run
+  again.
 - `cfec_commit_arbiter`, `cfec_sched`, `cfec_deframer`, `cfec_regs`,
-  `cfec_output_stage` and `cfec_tracker` wait behind them, and
-  `cfec_interleaver`, `cfec_deskew` and `cfec_synd_store_slot` are queued.
+  `cfec_interleaver`, `cfec_deskew` and `cfec_synd_store_slot` have not been
+  run.
 
 ## Known issues
 
@@ -339,14 +360,15 @@ The blocks not yet in the table stand as follows:
 | Core-count change | at N = 32 (`top_qpsk_core_count_change_n32`) every frame, flag, interrupt and the uncorrectable count agree with the model after `CORE_EN` goes from four cores to three and back, but one corrected one is counted in `CORR_ONES[3]` that the model counts in `CORR_ONES[0]` (12 against 11 and 9 against 10). The scheduler tags each block with the three-core setting in force when the block is filled rather than with the setting of the frame it came from, so the blocks of the boundary frame are counted with the three-core map. The full-size case (`top_qpsk_core_count_change_n128`) agrees on every frame, flag and interrupt too and differs in the same counters (`CORR_ONES[0]` 158 against 171). |
 | Blocks held through a software resynchronization | in the model, a resynchronization in clean traffic (`top_qpsk_resync_n128`) lets about six blocks leave unflagged about 330 clocks after their last input symbol. The specification's Latency section exempts them, but target 1 as the requirements state it is missed for them. |
 | ID alarm right after a core-count apply | the RTL checks the core IDs every clock and the model only at frame decisions. Going to three cores while the port that carries ID 3 stays enabled should raise no alarm, but from the code the RTL will alarm for about 8 clocks. This was found by reading and has not been run. |
-| Full-size top not synthesized | `make synth SYN_BUILD=full SYN_TOP=cfec_top` was stopped after 57 minutes on a machine with a load average near 30. Reading and merging the design took 12 minutes at 2.4 GB, and the coarse synthesis had run for 44 minutes at 0.5 GB without reaching technology mapping. The full-size units have not been synthesized one by one either, so apart from the earlier engine-bank run there is no full-size cell count or timing. |
+| Full-size top not synthesized | `make synth SYN_BUILD=full SYN_TOP=cfec_top` was stopped after 57 minutes on a machine with a load average near 30. Reading and merging the design took 12 minutes at 2.4 GB, and the coarse synthesis had run for 44 minutes at 0.5 GB without reaching technology mapping. It has been tried once. The full size was then synthesized unit by unit (Synthesis), and the units without a row there have not been synthesized at full size. |
 | Reduced top fails setup at WC | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -1,414.9 ps at WC (+736.2 ps at BC) on the path from the arbiter's `pending` flag through the crossbar's flip-tile select, which drives 1,184 flip-state loads through one buffer. It has not been fixed in the RTL, because placement buffering has not been run on it. The named paths (store zero flags, read selects, budget scan, deframer shift, `enh_strobe`) have positive slack at both corners, the least being +175.3 ps at WC on the store read selects, at N = 32 only. |
-| Layout of the reduced build not finished | @PNR@ |
+| Layout of the reduced build not finished | the engine bank, the aligner and the output stage are laid out clean (Layout). The window slot and the tracker were stopped unfinished, the crossbar and the combiner failed once each and have not been run again with the settings that fixed their failures, and seven blocks have not been run. The synthesized store slot at N = 32 is 21,232 cells, and its layout has not been tried. |
+| Zero-flag path at full size | the full-size store, synthesized on its own, has -974.5 ps at WC from the commit port to `control.zero` with 30 percent of the period outside each side. The path has not been timed from the arbiter's register to the scheduler and the bank clock gates at full size, because the full-size top did not finish. If it fails there, the zero test needs a register stage, which moves the retirement check by a clock and must go into the specification's Retirement rules, the model and the RTL together. |
 | Window and store remainders not laid out | the window's own logic (61,177 cells) and the store's own logic (6,197 cells) sit in the window and store modules beside their slots, so no block of `PNR_TOPS` holds them. In the window they are mostly the hard-decision banks and the hold buffer, which at N = 32 are flop arrays of about 53,000 cells behind the RAM wrappers, and in the store the fill contributions, the store decode and the bank read selects. They need modules of their own, each under 40,000 cells, to be laid out. |
 | Port budgets between units | every block is timed with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The window crossbar is combinational between the commit arbiter's flip ports and the slots' flip rows, so a path through the three is timed only at the top (see the setup row above). The minimum input delay of 250 ps is one figure for a clock insertion delay that is about 110 ps at BC, and the outputs keep a minimum delay of -10 ps. |
 | Gate-level top test not finished | `make gate` builds the top-level testbench on the reduced top netlist (189,384 cells in 39 distinct modules) at `-O0`. Verilator alone ran for 48 minutes of wall time at a load average near 50 and was stopped at 8 GB before it wrote the model. The same flow with the RTL in place of the netlist passes `qpsk_noisy_n32`. The reset check from X on the top netlist was run before the output register's flags were reset and failed on tlast and tuser; it has not been run on a new top netlist since, while the output stage netlist now passes it. `make gate` is not part of CI. |
 | Flip order proof bounded | `make formal` proves no double flip only to depth 17, which covers decodes read up to 3 slots apart. A k-induction gave no answer in six minutes. Reads 8 slots apart, where the next iteration clears the touched flag of the other parity, are checked in simulation only (Formal proofs, No bit flipped twice). |
-| CI time | @CITIME@ |
+| CI time | `.ci/run` took 46 minutes 39 seconds on a clean clone on this 8-core machine with layouts and syntheses beside it, against an aim of 30 minutes. It has not been run whole on two cores. Its 9,956 CPU seconds put a two-core run at 83 minutes or more, against an aim of well under 100 and the 120 minutes after which a CI run does not land. Verilator's hierarchical blocks were tried for the window slot, store slot and engine (the engine bank is refused because of its modport ports) and cut the N = 32 decoder's C++ from 42 to 23 MB, but they are not used, because their builds warn and report a false combinational loop and no test has run on them. |
 | Excluded cover points | `c_budget_drop` cannot be reached at N = 32, where a bank has four lanes of at most two flips against a budget of 8. The full-size decoder cases reach it but are built without coverage, and an instrumented arbiter test at N = 128 did not finish compiling in 45 minutes. `c_core_count_change_in_traffic` is reached only by the core-count case, which fails. Both are excluded in `dv/coverage_waivers.txt` with these reasons, and `make coverage` prints them. |
 | Coverage waivers by line | a waiver names a line range, and `make coverage` warns only when a waiver matches no point. A waiver that an edit moves onto other lines waives those lines silently. |
 | Mutants | m16 (one more clock edge for a disabled combiner) survives `combiner_n32` and is waived, because no killing test or proof of equivalence was found. m14 is proved equivalent with eqy on every run. m32 did not build, and the three rows drawn for it (m33 to m35) all fell in the elaboration check of the interleaver gearbox and did not build either, so the CI list holds 29 rows, not 30. The draw script still picks lines in functions that run only at elaboration, and it does not know the files added when the units were split. |
