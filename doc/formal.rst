@@ -134,8 +134,8 @@ Run and results
 No store reads another, so each store's invariant is inductive on its own. The
 proof runs one task per store, each as its own SymbiYosys run with its own
 time limit of 900 s and as many at a time as there are cores, because eight
-small inductions finish in a few minutes where one induction over all 64 entries gave no
-answer in eight. The clocked assertions sample one clock late, so depth 2 is a
+small inductions finish in a few minutes where one induction over all 64
+entries gave no answer in eight. The clocked assertions sample one clock late, so depth 2 is a
 one-step induction of the sampled values.
 
 .. list-table::
@@ -150,7 +150,7 @@ one-step induction of the sampled values.
      - smtbmc bitwuzla
      - 2, induction
      - pass, unbounded
-     - 110 to 131 s a task after the store was split into modules, four at a time on a loaded 8-core machine
+     - 191 to 218 s a task in CI (Runs)
    * - ``proof_n8`` in ``make test``, seed 1
      - Verilator
      - 40,000 clocks
@@ -336,12 +336,11 @@ Runs
 
 ``make formal`` starts every proof as its own SymbiYosys run, as many at a
 time as there are cores, each with its own time limit. A run that fails,
-errors or runs out of time fails the target. The times below were taken on
-the 8-core build machine while other builds kept it at a load of 35 to 57, so
-an idle machine is faster. In the ``make formal`` run of these proofs all
-eleven runs were started at once (``FORMAL_JOBS=11``) at a load of about 57.
-The store runs then hit their 900 s limit and ``sched_latency`` its former
-600 s limit. The new runs now have a limit of 1,800 s.
+errors or runs out of time fails the target. The times below are from the
+``make formal`` step of one ``.ci/run`` on a clean clone, eleven runs on 8
+cores with two layouts and two syntheses beside them. Earlier runs at a load
+of about 57 took several times longer, and the store runs then hit their
+900 s limit. The new runs have a limit of 1,800 s.
 
 .. list-table::
    :header-rows: 1
@@ -357,25 +356,25 @@ The store runs then hit their 900 s limit and ``sched_latency`` its former
      - smtbmc bitwuzla
      - 2, induction
      - pass, unbounded
-     - 110 to 131 s a task at a load of about 35, timed out at 900 s at a load of about 57
+     - 191 to 218 s a task
    * - ``sched_latency``
      - N = 32
      - abc pdr
      - unbounded
      - pass, unbounded
-     - 29 s alone at a lighter load, 270 s alone at a load of about 57
+     - 29 s
    * - ``output_order``
      - N = 8, 128 beats
      - smtbmc bitwuzla
      - 5, induction
      - pass, unbounded
-     - 12 s alone at a lighter load, 239 s in the shared run
+     - 9 s
    * - ``flip_order``
      - N = 16
      - smtbmc yices
      - 17, bounded
      - pass to depth 17
-     - 1,281 s in the shared run, 693 s of it building the model
+     - 177 s
 
 Faults planted in copies
 ~~~~~~~~~~~~~~~~~~~~~~~~
