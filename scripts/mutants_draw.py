@@ -59,6 +59,20 @@ TESTS = {
     "rtl/output/cfec_output_stage.sv": "output_n32",
     "rtl/control/cfec_regs.sv": "regs",
     "rtl/control/cfec_regs_counter.sv": "regs",
+    "rtl/front/cfec_aligner_offset.sv": "aligner_n32",
+    "rtl/front/cfec_aligner_shift.sv": "aligner_n32",
+    "rtl/front/cfec_interleaver_select.sv": "interleaver_n32",
+    "rtl/decoder/cfec_window_flip_row.sv": "window_n32",
+    "rtl/decoder/cfec_window_select.sv": "window_n32",
+    "rtl/decoder/cfec_synd_store_slot.sv": "proof_n8",
+    "rtl/decoder/cfec_synd_store_entry.sv": "proof_n8",
+    "rtl/decoder/cfec_arbiter_budget.sv": "decoder_errors_n32",
+    "rtl/decoder/cfec_arbiter_budget_lane.sv": "decoder_errors_n32",
+    "rtl/decoder/cfec_arbiter_commit_ports.sv": "decoder_errors_n32",
+    "rtl/decoder/cfec_arbiter_flip_decode.sv": "decoder_errors_n32",
+    "rtl/decoder/cfec_arbiter_popcount.sv": "decoder_errors_n32",
+    "rtl/decoder/cfec_arbiter_prefix_count.sv": "decoder_errors_n32",
+    "rtl/output/cfec_deframer_shifter.sv": "output_n32",
 }
 
 # Units of the design, by file stem
@@ -84,7 +98,24 @@ UNITS = {
     "cfec_output_stage": "deframer",
     "cfec_regs": "control",
     "cfec_regs_counter": "control",
+    "cfec_aligner_offset": "aligner",
+    "cfec_aligner_shift": "aligner",
+    "cfec_interleaver_select": "interleaver",
+    "cfec_window_flip_row": "window",
+    "cfec_window_select": "window",
+    "cfec_synd_store_slot": "syndrome store",
+    "cfec_synd_store_entry": "syndrome store",
+    "cfec_arbiter_budget": "scheduler",
+    "cfec_arbiter_budget_lane": "scheduler",
+    "cfec_arbiter_commit_ports": "scheduler",
+    "cfec_arbiter_flip_decode": "scheduler",
+    "cfec_arbiter_popcount": "scheduler",
+    "cfec_arbiter_prefix_count": "scheduler",
+    "cfec_deframer_shifter": "deframer",
 }
+
+# The proof harness stands in for units around the store and is no part of the design
+HARNESSES = ("rtl/decoder/cfec_proof_top.sv",)
 
 # Name parts that make an assignment or a test control logic
 CONTROL_WORDS = (
@@ -139,7 +170,7 @@ def unit_files():
                             check=True, capture_output=True, text=True).stdout.split()
     return [path for path in listed
             if path.startswith(UNIT_DIRECTORIES) and path.endswith(".sv")
-            and path not in PACKAGES]
+            and path not in PACKAGES and path not in HARNESSES]
 
 
 def int_parameters(texts):

@@ -169,7 +169,7 @@ clocks, so its latency is printed but not checked.
 | Output stage at N = 8: beats written and dropped by the specification's rules, passed once and in order, one `tlast` per frame, through backpressure, truncation and both resets | proved by k-induction (depth 5) | `make formal` |
 | No position flipped twice by overlapping decodes or by two ports in one clock, commit arbiter and syndrome store at N = 16 | passes a bounded run of depth 17 (decodes read up to 3 slots apart), see Known issues | `make formal` |
 | Line, branch and cover-point coverage of the N = 32 and unit runs | 99.8% of lines (449 of 450) and 99.7% of branches (744 of 746); 71 of the 73 planned cover points hit, and the other two excluded with their reasons (Known issues) | `make coverage` |
-| Mutants, 29 deliberate test bugs in `mutants/ci.list` (m23 and m31 to m35 dropped) | 27 killed by their tests, m14 proved equivalent with eqy (`mutants/m14.eqy`), m16 waived (Known issues) | `make mutants` |
+| Mutants, 30 deliberate test bugs in `mutants/ci.list` (m23 and m31 to m35 dropped, m36 drawn) | 28 killed by their tests, m14 proved equivalent with eqy (`mutants/m14.eqy`), m16 waived (Known issues). m36 was run alone, after the CI run in which the other 29 ran | `make mutants` |
 | Synthesized output stage (N = 32) started from X in Icarus: both resets low for 16 clocks with idle inputs, then tvalid, tlast, tuser, tkeep and the status outputs must be 0 or 1 on each of the 256 clocks from the release | passes from the first clock after the release | `make gate GATE_TOP=cfec_output_stage` |
 | Synthesized reduced top started from X in Icarus, same reset sequence, with pready, pslverr and irq also checked | failed before the output register's flags were reset (tlast and tuser unknown on all 256 clocks, the other outputs known from the first clock); not run again since (see Known issues) | `make gate` |
 | Synthesized reduced top against the C model in Verilator, with the top-level testbench on `qpsk_noisy_n32` (seed 2) and without its decoder probes | not run to the end: the Verilator build of the netlist was stopped after 48 minutes (see Known issues) | `make gate` |
@@ -371,7 +371,7 @@ The blocks not yet in the table stand as follows:
 | CI time | `.ci/run` took 46 minutes 39 seconds on a clean clone on this 8-core machine with layouts and syntheses beside it, against an aim of 30 minutes. It has not been run whole on two cores. Its 9,956 CPU seconds put a two-core run at 83 minutes or more, against an aim of well under 100 and the 120 minutes after which a CI run does not land. Verilator's hierarchical blocks were tried for the window slot, store slot and engine (the engine bank is refused because of its modport ports) and cut the N = 32 decoder's C++ from 42 to 23 MB, but they are not used, because their builds warn and report a false combinational loop and no test has run on them. |
 | Excluded cover points | `c_budget_drop` cannot be reached at N = 32, where a bank has four lanes of at most two flips against a budget of 8. The full-size decoder cases reach it but are built without coverage, and an instrumented arbiter test at N = 128 did not finish compiling in 45 minutes. `c_core_count_change_in_traffic` is reached only by the core-count case, which fails. Both are excluded in `dv/coverage_waivers.txt` with these reasons, and `make coverage` prints them. |
 | Coverage waivers by line | a waiver names a line range, and `make coverage` warns only when a waiver matches no point. A waiver that an edit moves onto other lines waives those lines silently. |
-| Mutants | m16 (one more clock edge for a disabled combiner) survives `combiner_n32` and is waived, because no killing test or proof of equivalence was found. m14 is proved equivalent with eqy on every run. m32 did not build, and the three rows drawn for it (m33 to m35) all fell in the elaboration check of the interleaver gearbox and did not build either, so the CI list holds 29 rows, not 30. The draw script still picks lines in functions that run only at elaboration, and it does not know the files added when the units were split. |
+| Mutants | m16 (one more clock edge for a disabled combiner) survives `combiner_n32` and is waived, because no killing test or proof of equivalence was found. m14 is proved equivalent with eqy on every run. m32 did not build, and the three rows drawn for it (m33 to m35) fell in the elaboration check of the interleaver gearbox and did not build either, because the draw script still picks lines in functions that run only at elaboration. m36 was drawn from all units after the script learnt the files added when the units were split, and it is killed by `deskew_n32`. |
 | Full-size decoder smoke case outside CI | `decoder_smoke_errors_n128` runs from `make test-full`, because it needs a full-size decoder model of its own. The five `decoder_*_n128` cases in CI check the same decoder bit for bit. |
 | Threshold lag on a factor step | the factor strobed with a group sets the thresholds of the next group (Channel-quality tracker), so a step in the enhancement factor is quantized one group late, and two groups late after a group shorter than 8 valid clocks. At σ² = 1,024 a doubling of the factor marks wrong bits reliable at about 3e-5 for that group. Groups shorter than 16 valid clocks also bias E low, and repeated groups of fewer than 8 valid clocks never leave the reset set. Design review row R16. |
 | Fault state skipped after a short group | with `FAULT_EXIT` of 1, a core that is bad in one group only, followed by a group of fewer than 8 valid clocks, is never erased, because the kept set skips the fault state of that group. |
