@@ -350,8 +350,9 @@ delay, which is the stricter check. Setup depends on neither change.
 
 The blocks not yet in the table stand as follows:
 
-- `cfec_window_slot` was still in detailed routing after more than two hours
-  when the runs were stopped, and `cfec_tracker` was in placement.
+- `cfec_window_slot` (started at the beginning of the round, about three and
+  a half hours before) and `cfec_tracker` were both in detailed routing when
+  the runs were stopped.
 - `cfec_window_xbar` failed in pin placement (6,521 ports against 2,980
   positions on M4 and M5). It has not been run again with the current pin
   setting.
