@@ -10,9 +10,11 @@ CASE ?= qpsk_noiseless_n32
 
 model: $(MODEL)
 
+# Several checks start this make at once. The link writes a temporary file and
+# renames it, because a check that found the binary half written would fail.
 $(MODEL): $(MODEL_C) $(wildcard $(REPO_ROOT)/dv/model/*.h)
 	@mkdir -p $(BUILD_DIR)
-	flock $(BUILD_DIR).lock $(CC) -O2 -std=gnu11 -Wall -o $@ $(MODEL_C) -lm
+	flock $(BUILD_DIR).lock sh -c '$(CC) -O2 -std=gnu11 -Wall -o $@.$$$$ $(MODEL_C) -lm && mv -f $@.$$$$ $@'
 
 combiner: $(MODEL)
 	python3 $(REPO_ROOT)/dv/py/check_combiner.py $(MODEL)
