@@ -752,6 +752,13 @@ frame-start mark on the first write of a frame, the erasure mark when any bit
 in it is erased, and the discontinuity mark on the first write of a frame after
 a resynchronization.
 
+Every row write also carries the core count of its frame. A block keeps the
+core count of the frame it came from, and the drain assigns each position to
+logical core t div 2, where t is the tributary that this map gives the
+position with T from that core count. The setting in force when the block is
+filled or drained does not matter, so the frame in which an apply changes the
+core count is counted with the map it was read with.
+
 Configuration and apply
 -----------------------
 
@@ -892,7 +899,8 @@ period.
    :header-rows: 1
 
    * - Address
-     - Counter   * - 0x100 + 8l
+     - Counter
+   * - 0x100 + 8l
      - CORR_ONES[l], bits of logical core l output as one that the decoder
        flipped, over all N positions of every drained row
    * - 0x120 + 8l

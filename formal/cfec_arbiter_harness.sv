@@ -70,6 +70,7 @@ module cfec_arbiter_harness
   assign fill.frame_start = 1'b0;
   assign fill.erased = 1'b0;
   assign fill.discontinuity = 1'b0;
+  assign fill.three_core = 1'b0;
 
   assign store_control.leading_store = store_t'(fill_block);
   assign store_control.accumulator_store = store_t'(fill_block + slot_t'(1));

@@ -55,6 +55,7 @@ module cfec_sched_harness
   assign fill.frame_start = fill_frame_start;
   assign fill.erased = fill_erased;
   assign fill.discontinuity = fill_discontinuity;
+  assign fill.three_core = three_core;
 
   // FREE CONTROL
   assign cfg.modulation = MOD_QPSK;
@@ -72,7 +73,7 @@ module cfec_sched_harness
   assign cfg.fault_level = '0;
   assign cfg.fault_enter = '0;
   assign cfg.fault_exit = '0;
-  assign cfg.three_core = three_core;
+  assign cfg.three_core = 1'b0;
   assign cfg.resync_request = 1'b0;
   assign cfg.apply_pending = 1'b0;
   assign cfg.apply_load = 1'b0;

@@ -13,7 +13,8 @@ module cfec_interleaver_checker
     input logic       fill_valid,
     input logic [3:0] fill_write_index,
     input logic       fill_block_start,
-    input logic       fill_frame_start
+    input logic       fill_frame_start,
+    input logic       fill_three_core
 );
 
   localparam int WRITES_PER_FRAME = BLOCKS_PER_FRAME * WRITES_PER_BLOCK;
@@ -42,14 +43,17 @@ module cfec_interleaver_checker
   // Writes of a frame are numbered 0 to 95 without a gap
   logic [7:0] writes;
   logic in_output_frame;
+  logic output_three_core;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       writes <= '0;
       in_output_frame <= 1'b0;
+      output_three_core <= 1'b0;
     end else if (fill_valid) begin
       writes <= fill_frame_start ? 8'd1 : writes + 1'b1;
       in_output_frame <= 1'b1;
+      if (fill_frame_start) output_three_core <= fill_three_core;
     end
   end
 
@@ -68,6 +72,12 @@ module cfec_interleaver_checker
       started && fill_valid && fill_frame_start && in_output_frame |->
       writes == 8'(WRITES_PER_FRAME))
   else $error("frame of %0d writes", writes);
+
+  a_frame_core_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && fill_valid && !fill_frame_start && in_output_frame |->
+      fill_three_core == output_three_core)
+  else $error("core count changed inside an output frame");
 
   a_block_start :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -88,5 +98,6 @@ bind cfec_interleaver cfec_interleaver_checker u_checker (
     .fill_valid      (fill.valid),
     .fill_write_index(fill.write_index),
     .fill_block_start(fill.block_start),
-    .fill_frame_start(fill.frame_start)
+    .fill_frame_start(fill.frame_start),
+    .fill_three_core (fill.three_core)
 );

@@ -31,7 +31,7 @@ module cfec_sched
     logic row_pair_failed;  // pair with its predecessor retired nonzero
     logic frame_start;
     logic [2:0] frame_block;
-    logic three_core;
+    logic three_core;  // core count of the frame the block came from
   } block_state_t;
 
   block_state_t [SLOTS-1:0] blocks;
@@ -164,7 +164,7 @@ module cfec_sched
             row_pair_failed: 1'b0,
             frame_start: fill.frame_start,
             frame_block: frame_block,
-            three_core: cfg.three_core
+            three_core: fill.three_core
         };
         first_block <= 1'b0;
         last_frame_block <= frame_block;

@@ -272,6 +272,7 @@ module cfec_interleaver
       fill.frame_start <= write_number == '0;
       fill.erased <= write_erased;
       fill.discontinuity <= write_number == '0 && write_discontinuity;
+      fill.three_core <= write_three_core;
     end
   end
 

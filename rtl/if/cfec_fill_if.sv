@@ -9,7 +9,12 @@ interface cfec_fill_if;
   logic frame_start;  // first write of a frame
   logic erased;  // any bit of this write is erased or substituted
   logic discontinuity;  // first write of a frame after a resynchronization
+  logic three_core;  // the write belongs to a three-core frame
 
-  modport source(output valid, rows, write_index, block_start, frame_start, erased, discontinuity);
-  modport sink(input valid, rows, write_index, block_start, frame_start, erased, discontinuity);
+  modport source(
+      output valid, rows, write_index, block_start, frame_start, erased, discontinuity, three_core
+  );
+  modport sink(
+      input valid, rows, write_index, block_start, frame_start, erased, discontinuity, three_core
+  );
 endinterface

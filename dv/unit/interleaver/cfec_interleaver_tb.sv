@@ -15,6 +15,7 @@ module cfec_interleaver_tb;
     bit frame_start;
     bit erased;
     bit discontinuity;
+    bit three_core;
   } write_t;
 
   logic clk;
@@ -105,6 +106,7 @@ module cfec_interleaver_tb;
       write.block_start   = write.write_index == 0;
       write.frame_start   = first == 0;
       write.discontinuity = first == 0 && discontinuity;
+      write.three_core = three_core;
       expected.push_back(write);
     end
     for (int tributary = 0; tributary < tributaries; tributary++) begin
@@ -128,6 +130,7 @@ module cfec_interleaver_tb;
       write.frame_start = fill.frame_start;
       write.erased = fill.erased;
       write.discontinuity = fill.discontinuity;
+      write.three_core = fill.three_core;
       observed.push_back(write);
     end
   end
@@ -154,11 +157,11 @@ module cfec_interleaver_tb;
       end
       if (got.write_index != want.write_index || got.block_start != want.block_start
           || got.frame_start != want.frame_start || got.erased != want.erased
-          || got.discontinuity != want.discontinuity) begin
+          || got.discontinuity != want.discontinuity || got.three_core != want.three_core) begin
         $display(
-            "ERROR: write %0d marks: got index %0d block %0b frame %0b erased %0b disc %0b, expected erased %0b disc %0b",
+            "ERROR: write %0d marks: got index %0d block %0b frame %0b erased %0b disc %0b three %0b, expected erased %0b disc %0b three %0b",
             want.write_index, got.write_index, got.block_start, got.frame_start, got.erased,
-            got.discontinuity, want.erased, want.discontinuity);
+            got.discontinuity, got.three_core, want.erased, want.discontinuity, want.three_core);
         errors++;
       end
     end
