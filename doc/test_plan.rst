@@ -465,7 +465,9 @@ Of the 73 cover points, 71 were hit in that run. These were not:
 - ``c_budget_drop``, which only the full-size decoder runs reach, and whose
   models are built without coverage;
 - ``c_core_count_change_in_traffic``, whose test
-  ``top_qpsk_core_count_change_n32`` is a known issue and so does not count.
+  ``top_qpsk_core_count_change_n32`` was then a known issue and so did not
+  count. The test has passed since, and its database records the point, but
+  the whole run has not been repeated.
 
 The APB access in the first clock after ``rst_n`` is reached since the top
 testbench writes its reset request with a nonblocking assignment, so that
