@@ -688,6 +688,12 @@ raise ``ID_ALARM``, and every lane involved is erased. A lane that is not
 locked or has no accepted ID yet raises no alarm, and its logical lane is
 simply missing.
 
+The lanes checked are those enabled in the active set, but the number of
+enabled cores that bounds an ID is taken at every read-side frame boundary.
+An apply that changes the core count therefore moves the bound one frame after
+its load. By then every aligner has gone back to hunt, and the IDs accepted
+under the old count are gone, so a core-count change alone raises no alarm.
+
 Every resynchronization is a discontinuity, reported with the first block of
 the next frame. The read side never stops inside a frame, so every frame it
 starts has six blocks.

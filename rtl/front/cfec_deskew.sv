@@ -111,6 +111,7 @@ module cfec_deskew
   end
 
   // CORE-ID MAP
+  logic [CORES-1:0] frame_core_enable;
   logic [CORES-1:0] physical_mapped;
   logic [CORES-1:0] logical_mapped;
   logic [CORES-1:0][1:0] logical_source;
@@ -119,6 +120,7 @@ module cfec_deskew
       .clk            (clk),
       .rst_n          (rst_n),
       .core_enable    (cfg.core_enable),
+      .limit_enable   (frame_core_enable),
       .core_id_valid  (core_id_valid),
       .core_id        (core_id),
       .id_alarm       (id_alarm),
@@ -176,7 +178,8 @@ module cfec_deskew
       .synced            (deskew_synced),
       .skew_overflow     (skew_overflow),
       .resync            (resync),
-      .frame_boundary    (frame_boundary)
+      .frame_boundary    (frame_boundary),
+      .frame_core_enable (frame_core_enable)
   );
 
   // OUTPUT

@@ -55,7 +55,8 @@ module cfec_deskew_read
     output logic synced,
     output logic skew_overflow,  // pulse
     output logic resync,  // pulse
-    output logic frame_boundary  // pulse, the last clock before a read-side frame
+    output logic frame_boundary,  // pulse, the last clock before a read-side frame
+    output logic [CORES-1:0] frame_core_enable  // enables of the frames being decided
 );
 
   // LIMITS
@@ -135,6 +136,8 @@ module cfec_deskew_read
       boundary_enable <= core_enable;
     end
   end
+
+  assign frame_core_enable = boundary_enable;
 
   // WRITE TRACKING
   // A frame being read counts the data clocks its lane wrote. Counting stops

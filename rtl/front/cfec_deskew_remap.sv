@@ -5,6 +5,7 @@ module cfec_deskew_remap
     input logic clk,
     input logic rst_n,
     input logic [CORES-1:0] core_enable,
+    input logic [CORES-1:0] limit_enable,  // enables at the last read-side boundary
 
     input logic [CORES-1:0]      core_id_valid,  // accepted ID of a locked enabled lane
     input logic [CORES-1:0][1:0] core_id,
@@ -17,7 +18,9 @@ module cfec_deskew_remap
 
   // ID CHECK
   // A write side stops only when its last samples have been written, so a lane
-  // of a core that was just disabled is masked here at once.
+  // of a core that was just disabled is masked here at once. The ID limit
+  // moves only at the next boundary, because a lane keeps the ID it accepted
+  // under the old core count until its aligner goes back to hunt.
   logic [CORES-1:0] id_known;
   logic [2:0] enabled_cores;
   logic [CORES-1:0] alarm_next;
@@ -28,7 +31,7 @@ module cfec_deskew_remap
   always_comb begin
     enabled_cores = '0;
     for (int physical = 0; physical < CORES; physical++) begin
-      enabled_cores += 3'(core_enable[physical]);
+      enabled_cores += 3'(limit_enable[physical]);
     end
     id_known = core_id_valid & core_enable;
     for (int physical = 0; physical < CORES; physical++) begin
