@@ -712,6 +712,11 @@ The deskew counts time in valid clocks. These rules fix the edges:
   and frame F+1 is read at t plus one frame length plus ``READ_MARGIN``. The
   read side sends nothing while it synchronizes.
 - The spread is the largest lead minus the smallest, over locked enabled lanes.
+- A lane takes part in the spread, the late-lane rule and the overflow count
+  only when it has written, since it last locked, the frame start of the frame
+  just read (the read count minus one). A lane that relocks therefore joins
+  these rules at the boundary after its first frame start, and that frame is
+  read with the lane substituted if it is not in time.
 - The lag rule applies only when every enabled lane is in time and mapped.
 - The lost rule counts frames already read in which no lane was served, and
   it resynchronizes at the next boundary. ``LOST_FRAMES`` at 0 acts as 1.

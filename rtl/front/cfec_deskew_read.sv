@@ -311,6 +311,23 @@ module cfec_deskew_read
 
   assign frame_tick = tick && state == RUN && position == '0;
 
+  // STARTS SINCE LOCK
+  // The spread, the late rule and the overflow look at the frame just read,
+  // so a lane takes part only once it has written that frame's start in its
+  // current lock. The starts it has written since locking tell whether the
+  // start one frame behind the read count is among them.
+  logic [CORES-1:0][1:0] lock_starts;
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < CORES; lane++) begin
+      if (!rst_n || !locked[lane]) begin
+        lock_starts[lane] <= '0;
+      end else if (start_write[lane] && lock_starts[lane] != 2'd3) begin
+        lock_starts[lane] <= lock_starts[lane] + 2'd1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s0_valid <= 1'b0;
@@ -336,10 +353,14 @@ module cfec_deskew_read
           logic hit_newest;
           logic hit_previous;
           logic [15:0] difference;
-          hit_newest   = newest_valid[lane] && newest_count[lane] == read_count;
+          logic wrote_last;
+          hit_newest = newest_valid[lane] && newest_count[lane] == read_count;
           hit_previous = previous_valid[lane] && previous_count[lane] == read_count;
-          difference   = read_count - newest_count[lane];
-          s0_known[lane] <= locked[lane] && newest_valid[lane];
+          difference = read_count - newest_count[lane];
+          wrote_last   = (difference == 16'd1 && lock_starts[lane] != 2'd0)
+              || (difference == 16'd0 && lock_starts[lane] >= 2'd2)
+              || (difference == 16'hFFFF && lock_starts[lane] == 2'd3);
+          s0_known[lane] <= locked[lane] && newest_valid[lane] && wrote_last;
           s0_locked[lane] <= locked[lane];
           s0_hit[lane] <= hit_newest || hit_previous;
           s0_same[lane] <= difference == 16'd0;

@@ -114,6 +114,7 @@ module cfec_deskew_tb;
 
   run_t newest  [CORES];
   run_t previous[CORES];
+  int   lock_starts[CORES];  // starts written since the lane locked, up to 3
 
   typedef struct {
     run_t run[CORES];  // null for a substituted logical lane
@@ -222,7 +223,16 @@ module cfec_deskew_tb;
     for (int lane = 0; lane < CORES; lane++) begin
       bit enabled_locked;
       enabled_locked = lane_locked[lane] && count_known[lane] && cfg.core_enable[lane];
-      known[lane] = enabled_locked && newest[lane] != null;
+      // Only a lane that wrote the start one frame behind the read count in
+      // its current lock takes part in the spread, the late rule and the overflow
+      known[lane] = 1'b0;
+      if (enabled_locked && newest[lane] != null) begin
+        int behind;
+        behind = (model_read_count - newest[lane].count) & 32'hFFFF;
+        known[lane] = (behind == 1 && lock_starts[lane] >= 1)
+            || (behind == 0 && lock_starts[lane] >= 2)
+            || (behind == 32'hFFFF && lock_starts[lane] >= 3);
+      end
       hit[lane] = null;
       if (newest[lane] != null && newest[lane].count == model_read_count) hit[lane] = newest[lane];
       else if (previous[lane] != null && previous[lane].count == model_read_count)
@@ -467,6 +477,7 @@ module cfec_deskew_tb;
         if (newest[lane] != null) newest[lane].open = 1'b0;
         previous[lane] = newest[lane];
         newest[lane]   = run;
+        if (lock_starts[lane] < 3) lock_starts[lane]++;
       end else if (writing[lane] && newest[lane] != null && newest[lane].open) begin
         newest[lane].written++;
       end
@@ -474,6 +485,7 @@ module cfec_deskew_tb;
         if (newest[lane] != null) newest[lane].open = 1'b0;
         newest[lane]   = null;
         previous[lane] = null;
+        lock_starts[lane] = 0;
       end
       id_valid_before[lane] = lanes_id_valid[lane] && locked_enabled;
       id_before[lane] = reported_id[lane];
@@ -670,6 +682,7 @@ module cfec_deskew_tb;
       count_delay[lane] = 0;
       newest[lane] = null;
       previous[lane] = null;
+      lock_starts[lane] = 0;
       id_valid_before[lane] = 1'b0;
       id_before[lane] = 0;
     end
