@@ -157,7 +157,7 @@ clocks, so its latency is printed but not checked.
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit and top-level tests, 83 of the 84 in `dv/tests.list` | 80 passed in the last full run, with 3 known issues. The two core-count cases pass since the blocks carry their frame's core count, which leaves one known issue | `make test` |
+| Unit and top-level tests in `dv/tests.list` | the last full run passed 80 of 83, with 3 known issues. Since then the two core-count cases pass, and 16 top-level cases of applies, resets and skew were added, of which 11 pass and 5 are known issues. All 37 top-level cases at N = 32 were run again after the last RTL change | `make test` |
 | Full-size decoder smoke case with errors (`decoder_smoke_errors_n128`) | passed in the last full `make test` before it moved out of CI, on the earlier compile flags | `make test-full` |
 | Decoder against the C model, bit for bit, N = 32 and 128 | passes, including the review cases | `make test` (`decoder_*`) |
 | Commit arbiter against a slot-by-slot reference of Arbitration rules 1 to 4, N = 32 | passes, with touched, late (also after a shift) and same-slot drops | `make test` (`arbiter_n32`) |
