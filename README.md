@@ -122,7 +122,7 @@ run recorded under Verification.
 | Window decoder, 80 engines, full window, arbitration, W0 rule | built, bit-exact with the C model at both sizes |
 | Zero-syndrome skip, bank gating, early end | built, bit-exact with the C model |
 | Deframer, output FIFO, truncation, reset rules | built, unit tested, top level |
-| APB4 registers, shadow configuration, counters, interrupts | built, unit tested, top level; modulation and core-count changes under traffic pass at both sizes |
+| APB4 registers, shadow configuration, counters, interrupts | built, unit tested, top level; modulation changes under traffic pass at both sizes and core-count changes at N = 32, while the full-size core-count case has not been run since its fix (Known issues) |
 | Syndrome store invariant | proved by induction at 8 by 8 (`make formal`), asserted in simulation at both sizes |
 | Fixed latency, output order and frames, no bit flipped twice | proved at small sizes (`make formal`), asserted in simulation at both sizes, see Verification |
 
@@ -161,7 +161,7 @@ clocks, so its latency is printed but not checked.
 | Full-size decoder smoke case with errors (`decoder_smoke_errors_n128`) | passed in the last full `make test` before it moved out of CI, on the earlier compile flags | `make test-full` |
 | Decoder against the C model, bit for bit, N = 32 and 128 | passes, including the review cases | `make test` (`decoder_*`) |
 | Commit arbiter against a slot-by-slot reference of Arbitration rules 1 to 4, N = 32 | passes, with touched, late (also after a shift) and same-slot drops | `make test` (`arbiter_n32`) |
-| Top level against the C model, bit for bit, N = 128 | 15 cases pass (QPSK and 16QAM, noisy, maximum skew, three cores in both modulations, swap with a slip, a core that dies and returns, a stall pattern, both resets, a modulation change, a round trip through the shadow registers and a core-count change); the software resynchronization case is a known issue | `make test` (`top_*_n128`) |
+| Top level against the C model, bit for bit, N = 128 | 15 cases pass (QPSK and 16QAM, noisy, maximum skew, three cores in both modulations, swap with a slip, a core that dies and returns, a stall pattern, both resets, a modulation change and a round trip through the shadow registers); the software resynchronization case is a known issue, and the core-count change case has not been run since its fix | `make test` (`top_*_n128`) |
 | Component code against galois, m = 8 and 6 | passes | `make test` (`code_galois`) |
 | Combiner against a NumPy max-log demapper | passes | `make test` (`combiner_numpy`) |
 | Syndrome store invariant at 8 by 8 | proved by k-induction, one task per store | `make formal` |
@@ -370,6 +370,7 @@ The blocks not yet in the table stand as follows:
 | Item | Reason |
 |---|---|
 | Blocks held through a software resynchronization | in the model, a resynchronization in clean traffic (`top_qpsk_resync_n128`) lets about six blocks leave unflagged about 330 clocks after their last input symbol. The specification's Latency section exempts them, but target 1 as the requirements state it is missed for them. |
+| Core-count change at full size | each block now carries the core count of the frame it came from, and every core-count case at N = 32 passes, with the per-core correction counters equal to the model's. `top_qpsk_core_count_change_n128`, which differed only in those counters, has not been run to its end since the fix. Its first run stopped at the 900 s limit of `make test` while it rebuilt the full-size model. |
 | ID alarm on a core-count apply before synchronization | the bound on a core ID is the number of cores enabled at the last read-side frame boundary (`top_qpsk_core_count_alarm_n32` keeps a lane with ID 3 enabled through the apply to three cores and raises no alarm). The read side's timer also makes boundaries while it is not synchronized, and an apply then loads in the next clock. If a boundary falls within the 8 clocks before the aligners go back to hunt, a lane that still holds an ID at or above the new count raises `ID_ALARM` for a few clocks. The model checks IDs only at frame decisions and raises none. This was found by reading and has not been run. |
 | Full-size top not synthesized | `make synth SYN_BUILD=full SYN_TOP=cfec_top` was stopped after 57 minutes on a machine with a load average near 30. Reading and merging the design took 12 minutes at 2.4 GB, and the coarse synthesis had run for 44 minutes at 0.5 GB without reaching technology mapping. It has been tried once. The full size was then synthesized unit by unit (Synthesis), every unit of the top on its own, which adds up to about 3.7 million cells with every copy counted. The top's own wiring and the paths between units are not timed at full size. |
 | Reduced top fails setup at WC | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -1,414.9 ps at WC (+736.2 ps at BC) on the path from the arbiter's `pending` flag through the crossbar's flip-tile select, which drives 1,184 flip-state loads through one buffer. It has not been fixed in the RTL, because placement buffering has not been run on it. The named paths (store zero flags, read selects, budget scan, deframer shift, `enh_strobe`) have positive slack at both corners, the least being +175.3 ps at WC on the store read selects, at N = 32 only. |
