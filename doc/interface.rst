@@ -688,6 +688,12 @@ raise ``ID_ALARM``, and every lane involved is erased. A lane that is not
 locked or has no accepted ID yet raises no alarm, and its logical lane is
 simply missing.
 
+The lanes checked are those enabled in the active set, but the number of
+enabled cores that bounds an ID is taken at every read-side frame boundary.
+An apply that changes the core count therefore moves the bound one frame after
+its load. By then every aligner has gone back to hunt, and the IDs accepted
+under the old count are gone, so a core-count change alone raises no alarm.
+
 Every resynchronization is a discontinuity, reported with the first block of
 the next frame. The read side never stops inside a frame, so every frame it
 starts has six blocks.
@@ -706,6 +712,11 @@ The deskew counts time in valid clocks. These rules fix the edges:
   and frame F+1 is read at t plus one frame length plus ``READ_MARGIN``. The
   read side sends nothing while it synchronizes.
 - The spread is the largest lead minus the smallest, over locked enabled lanes.
+- A lane takes part in the spread, the late-lane rule and the overflow count
+  only when it has written, since it last locked, the frame start of the frame
+  just read (the read count minus one). A lane that relocks therefore joins
+  these rules at the boundary after its first frame start, and that frame is
+  read with the lane substituted if it is not in time.
 - The lag rule applies only when every enabled lane is in time and mapped.
 - The lost rule counts frames already read in which no lane was served, and
   it resynchronizes at the next boundary. ``LOST_FRAMES`` at 0 acts as 1.
@@ -751,6 +762,13 @@ A row write carries the block-start mark on its first write of a block, the
 frame-start mark on the first write of a frame, the erasure mark when any bit
 in it is erased, and the discontinuity mark on the first write of a frame after
 a resynchronization.
+
+Every row write also carries the core count of its frame. A block keeps the
+core count of the frame it came from, and the drain assigns each position to
+logical core t div 2, where t is the tributary that this map gives the
+position with T from that core count. The setting in force when the block is
+filled or drained does not matter, so the frame in which an apply changes the
+core count is counted with the map it was read with.
 
 Configuration and apply
 -----------------------
@@ -892,7 +910,8 @@ period.
    :header-rows: 1
 
    * - Address
-     - Counter   * - 0x100 + 8l
+     - Counter
+   * - 0x100 + 8l
      - CORR_ONES[l], bits of logical core l output as one that the decoder
        flipped, over all N positions of every drained row
    * - 0x120 + 8l
