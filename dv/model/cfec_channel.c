@@ -58,6 +58,7 @@ void cfec_case_defaults(cfec_case_t *spec) {
   spec->noiseless = 1;
   spec->es_n0_db = 20.0;
   for (int p = 0; p < CFEC_CORES; p++) spec->port_core[p] = p;
+  for (int p = 0; p < CFEC_CORES; p++) spec->switch_port_core[p] = -1;
   spec->enhancement = 64;
   spec->clocks = 4000;
   spec->dead_port = -1;
@@ -73,6 +74,87 @@ void cfec_case_defaults(cfec_case_t *spec) {
   spec->datapath_reset_clock = -1;
   spec->interface_reset_clock = -1;
   cfec_config_reset(&spec->config);
+}
+
+/* RANDOM SCENARIO */
+static int draw(cfec_random_t *random, int low, int high) {
+  return low + (int)(cfec_random_next(random) % (uint64_t)(high - low + 1));
+}
+
+/* CORE_EN for a core count. With three cores the port that carries logical
+   core 3 is the one turned off, because that core sends no frames. */
+static int mix_core_enable(const int port_core[CFEC_CORES], int cores) {
+  int enable = 0xF;
+  for (int p = 0; p < CFEC_CORES; p++) {
+    if (cores == 3 && port_core[p] == 3) enable &= ~(1 << p);
+  }
+  return enable;
+}
+
+/* Draws a scenario within the specification's limits from one number: the
+   modulation and core count at the start and after one change that the
+   software applies, a permuted fan-out, skews up to the limit, noise, valid
+   gaps, factor swings, backpressure and sometimes a stall pattern. The
+   change goes back before the end of the run. */
+static void draw_mix(cfec_case_t *spec, int mix) {
+  cfec_random_t random;
+  char stream[32];
+  int change;
+
+  snprintf(stream, sizeof(stream), "mix%d", mix);
+  cfec_random_seed(&random, spec->seed, stream);
+
+  /* Fan-out and skew */
+  for (int p = 0; p < CFEC_CORES; p++) spec->port_core[p] = p;
+  for (int p = CFEC_CORES - 1; p > 0; p--) {
+    int q = draw(&random, 0, p);
+    int keep = spec->port_core[p];
+    spec->port_core[p] = spec->port_core[q];
+    spec->port_core[q] = keep;
+  }
+  for (int p = 0; p < CFEC_CORES; p++) spec->skew[p] = draw(&random, 0, 128);
+
+  /* Start and change */
+  spec->modulation = draw(&random, 0, 1) ? CFEC_16QAM : CFEC_QPSK;
+  spec->cores = draw(&random, 0, 1) ? 3 : 4;
+  change = draw(&random, 1, 3);
+  spec->switch_modulation = change & 1 ? !spec->modulation : spec->modulation;
+  spec->switch_cores = change & 2 ? 7 - spec->cores : spec->cores;
+  spec->switch_frame = draw(&random, 12, 16);
+  spec->return_frame = spec->switch_frame + 16;
+  spec->apply_frame = spec->switch_frame;
+  spec->return_apply_frame = spec->return_frame;
+  spec->config.core_enable = mix_core_enable(spec->port_core, spec->cores);
+  spec->apply_mode = spec->switch_modulation |
+                     (mix_core_enable(spec->port_core, spec->switch_cores) << 4) | 0x100;
+
+  /* Line */
+  spec->noiseless = 0;
+  spec->es_n0_db = spec->modulation == CFEC_16QAM || spec->switch_modulation == CFEC_16QAM
+                       ? 17.0 + draw(&random, 0, 20) / 10.0
+                       : 10.5 + draw(&random, 0, 20) / 10.0;
+  spec->core_correlation = draw(&random, 0, 5) / 10.0;
+  spec->enhancement_swing = draw(&random, 0, 24);
+  spec->valid_gap_percent = draw(&random, 0, 15);
+  spec->backpressure_percent = draw(&random, 0, 30);
+  if (draw(&random, 0, 1)) {
+    spec->stall_frame = draw(&random, 6, 10);
+    spec->stall_block = draw(&random, 0, CFEC_BLOCKS_PER_FRAME - 1);
+  }
+  spec->expect_flagged = 1;
+  spec->expect_resyncs = 2;
+  spec->clocks = 8000;
+
+  printf("mix %d: %s, %d cores, port_core %d %d %d %d, skew %d %d %d %d, frames %d to %d in %s "
+         "with %d cores, CORE_EN %X then %X, %.1f dB, correlation %.1f, swing %d, gaps %d%%, "
+         "backpressure %d%%, stall frame %d block %d\n",
+         mix, spec->modulation ? "16QAM" : "QPSK", spec->cores, spec->port_core[0],
+         spec->port_core[1], spec->port_core[2], spec->port_core[3], spec->skew[0], spec->skew[1],
+         spec->skew[2], spec->skew[3], spec->switch_frame, spec->return_frame - 1,
+         spec->switch_modulation ? "16QAM" : "QPSK", spec->switch_cores, spec->config.core_enable,
+         (spec->apply_mode >> 4) & 0xF, spec->es_n0_db, spec->core_correlation,
+         spec->enhancement_swing, spec->valid_gap_percent, spec->backpressure_percent,
+         spec->stall_frame, spec->stall_block);
 }
 
 static int parse_ints(const char *text, int *values, int count) {
@@ -91,6 +173,7 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
   FILE *file = fopen(path, "r");
   char line[256];
   int errors = 0;
+  int mix = -1;
 
   if (!file) {
     fprintf(stderr, "cfec_case: cannot open %s\n", path);
@@ -115,6 +198,7 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     else if (!strcmp(key, "core_correlation")) spec->core_correlation = atof(value);
     else if (!strcmp(key, "skew")) errors += parse_ints(value, spec->skew, 4) != 4;
     else if (!strcmp(key, "port_core")) errors += parse_ints(value, spec->port_core, 4) != 4;
+    else if (!strcmp(key, "switch_port_core")) errors += parse_ints(value, spec->switch_port_core, 4) != 4;
     else if (!strcmp(key, "enhancement")) spec->enhancement = number;
     else if (!strcmp(key, "enhancement_swing")) spec->enhancement_swing = number;
     else if (!strcmp(key, "short_group_period")) spec->short_group_period = number;
@@ -149,6 +233,7 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     else if (!strcmp(key, "target3")) spec->target3 = number;
     else if (!strcmp(key, "expect_flagged")) spec->expect_flagged = number;
     else if (!strcmp(key, "expect_resyncs")) spec->expect_resyncs = number;
+    else if (!strcmp(key, "mix")) mix = number;
     else if (!strcmp(key, "core_en")) config->core_enable = number;
     else if (!strcmp(key, "gate_en")) config->gate_enable = number;
     else if (!strcmp(key, "aw_tol")) config->aw_tolerance = number;
@@ -169,6 +254,7 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     }
   }
   fclose(file);
+  if (mix >= 0) draw_mix(spec, mix);
   spec->config.modulation = spec->modulation;
   return errors ? -1 : 0;
 }
@@ -390,6 +476,21 @@ long cfec_channel_block_sent(const cfec_channel_t *channel, int frame, int block
 }
 
 /* LINE */
+/* Logical core that a port carries at a symbol. The fan-out may be rewired
+   for the switched frames, from the first symbol of the switch frame. */
+static int port_stream(const cfec_channel_t *channel, int p, long index) {
+  const cfec_case_t *spec = &channel->spec;
+  int first = spec->switch_frame;
+  int last = spec->return_frame;
+
+  if (spec->switch_port_core[p] < 0 || first < 0 || index < 0) return spec->port_core[p];
+  if (first >= channel->frame_total || index < channel->frames[first].start) return spec->port_core[p];
+  if (last >= 0 && last < channel->frame_total && index >= channel->frames[last].start) {
+    return spec->port_core[p];
+  }
+  return spec->switch_port_core[p];
+}
+
 static int level(int modulation, int bits) {
   static const int qam[4] = {32, 96, -32, -96};  /* index b0*2+b1 */
   if (modulation == CFEC_16QAM) return qam[((bits & 1) << 1) | ((bits >> 1) & 1)];
@@ -477,6 +578,7 @@ void cfec_channel_next(cfec_channel_t *channel, cfec_channel_clock_t *out) {
     }
     for (int i = 0; i < per_clock; i++) {
       long index = channel->pointer[p] + i;
+      stream = &channel->stream[port_stream(channel, p, index)];
       int bits = index >= 0 ? stream->symbol[index]
                             : (int)(cfec_random_next(&channel->line_random) & 0x55);
       int weak = index >= 0 ? stream->weak[index] : 0;

@@ -32,6 +32,7 @@ typedef struct cfec_case {
   double core_correlation;     /* between every two cores */
   int skew[CFEC_CORES];        /* DP symbols of delay on each physical port */
   int port_core[CFEC_CORES];   /* logical core carried by each port */
+  int switch_port_core[CFEC_CORES];  /* the same in switched frames, -1 unchanged */
   int enhancement;             /* mean factor, 64 is 1.0 */
   int enhancement_swing;       /* uniform spread per group */
   int short_group_period;      /* every this many groups one is cut short, 0 never */

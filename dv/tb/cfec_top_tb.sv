@@ -162,8 +162,12 @@ module cfec_top_tb;
   end
 
   // MONITOR
+  // +trace_frames prints every frame the sink takes, with the transmitted
+  // frame its first beat is nearest to
   longint offered_clock;
   logic   offered;
+  bit     trace_frames;
+  int     trace_beats;
   always @(posedge clk) begin
     if (!presetn) begin
       offered <= 1'b0;
@@ -182,6 +186,17 @@ module cfec_top_tb;
         beat.user    = m_axis_tuser;
         beat.offered = first_offer;
         scoreboard.push(beat);
+        if (trace_frames) begin
+          if (trace_beats == 0) begin
+            $display("%t trace: clock %0d frame start nearest to %0d, tuser %b", $time, clock_count,
+                     cfec_dpi_identify(m_axis_tdata), m_axis_tuser);
+          end
+          if (m_axis_tlast) begin
+            $display("%t trace: clock %0d tlast after %0d beats, tuser %b", $time, clock_count,
+                     trace_beats + 1, m_axis_tuser);
+          end
+          trace_beats <= m_axis_tlast ? 0 : trace_beats + 1;
+        end
         last_beat_clock <= clock_count;
         if (m_axis_tlast) frames_with_tlast <= frames_with_tlast + 1;
       end
@@ -654,6 +669,8 @@ module cfec_top_tb;
     tready_low_clocks = 0;
     run_clocks        = 0;
 
+    trace_frames      = $test$plusargs("trace_frames");
+    trace_beats       = 0;
     if (!$value$plusargs("case=%s", case_path)) begin
       $fatal(1, "FAIL: no +case=");
     end
