@@ -432,6 +432,50 @@ counters at the end.
    * - activity counts at 1 dB above the threshold (target 3)
      - ``top_qpsk_target3_n128``
      -
+   * - a change to three cores that keeps the port with ID 3 enabled, the
+       fan-out moving logical core 2 onto it
+     - ``top_qpsk_core_count_alarm_n32``
+     -
+   * - a change of modulation and core count in one apply, and core-count and
+       modulation changes with skewed ports, with a skew of a fraction of a
+       clock and with idle clocks
+     - ``top_qpsk_mode_and_cores_n32``, ``top_qpsk_core_count_skew_n32``,
+       ``top_qpsk_mode_change_skew_n32``,
+       ``top_qpsk_mode_change_offset_n32``, ``top_qpsk_mode_change_gaps_n32``
+     -
+   * - applies one frame apart, an apply that changes neither ``MOD`` nor
+       ``CORE_EN``, and ``tready`` held low across an apply
+     - ``top_qpsk_apply_back_to_back_n32``, ``top_qpsk_apply_unchanged_n32``,
+       ``top_qpsk_apply_tready_low_n32``, ``top_qpsk_apply_tready_gap_n32``
+     -
+   * - ``presetn`` while an apply is pending, in the clocks after it loads,
+       and a frame after it loads
+     - ``top_qpsk_presetn_in_apply_n32``, ``top_qpsk_presetn_at_load_n32``,
+       ``top_qpsk_presetn_after_load_n32``
+     -
+   * - a port at the skew limit that repeats 8 DP symbols (spread of 34
+       clocks, all lanes in time), and a port 8 clocks past the limit
+     - ``top_qpsk_slip_repeat_n32``, ``top_qpsk_skew_overflow_n32``
+     -
+   * - seeded scenarios mixing modulation, core count, swaps, skew, noise,
+       factor swings, idle clocks, backpressure and stall patterns
+     - ``top_mix1_n32``, ``top_mix2_n32``, ``top_mix3_n32``, ``top_mix6_n32``
+     -
+
+A case file can rewire the fan-out for the switched frames
+(``switch_port_core``), and ``mix`` draws a whole scenario from the case's
+seed and a number within the specification's limits: a permuted fan-out,
+skews of 0 to 128 DP symbols, one change of modulation, core count or both
+that is applied and later applied back, and the line settings. The run prints
+what was drawn. ``+trace_frames`` prints every frame the sink takes with the
+transmitted frame its first beat is nearest to.
+
+For the repeated symbols at the skew limit, the design and the model serve
+the lane again with a lead of 2 and count no overflow, although the spread of
+the locked lanes is 34 clocks. Deskew and lane reorder in the interface
+specification calls a lane whose spread exceeds the limit an overflow, and
+also serves every lane whose lead is 1 to ``READ_MARGIN`` plus the limit, so
+the test follows the second rule until the specification settles it.
 
 Results
 -------
