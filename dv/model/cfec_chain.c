@@ -61,6 +61,7 @@ static void restart(cfec_chain_t *chain) {
   chain->lost_run = 0;
   chain->resync_request = 0;
   chain->read_total = chain->read_produced;
+  memset(chain->lane_overflow, 0, sizeof(chain->lane_overflow));
   cfec_decoder_reset(chain->decoder);
   cfec_output_restart(&chain->output);
   chain->restart_frames = chain->output.frame_total;
@@ -214,6 +215,8 @@ static int late_lane_rule(cfec_chain_t *chain, const cfec_read_frame_t *read, lo
   long lowest = LONG_MAX;
   long highest = LONG_MIN;
   int late = 0;
+  int lane_late[CFEC_CORES] = {0};
+  int entered = 0;
 
   for (int p = 0; p < CFEC_CORES; p++) {
     const cfec_aligner_t *aligner = &chain->aligner[p];
@@ -223,12 +226,19 @@ static int late_lane_rule(cfec_chain_t *chain, const cfec_read_frame_t *read, lo
     long lead = read->read_time - aligner->frames[k].data_clock;
     if (lead < lowest) lowest = lead;
     if (lead > highest) highest = lead;
-    if (lead < 1 || lead > margin + limit) late++;
+    lane_late[p] = lead < 1 || lead > margin + limit;
+    late += lane_late[p];
   }
-  if (!late) return 0;
-  if (highest - lowest <= limit) return 1;
-  chain->skew_overflows += late;
-  return 0;
+
+  /* One event per decision in which some lane newly enters overflow */
+  int overflow = late && highest - lowest > limit;
+  for (int p = 0; p < CFEC_CORES; p++) {
+    int now_over = overflow && lane_late[p];
+    if (now_over && !chain->lane_overflow[p]) entered = 1;
+    chain->lane_overflow[p] = now_over;
+  }
+  chain->skew_overflows += entered;
+  return late && !overflow;
 }
 
 /* Sources of a frame read now, and the smallest lead of the served lanes */
@@ -270,6 +280,7 @@ static void start_search(cfec_chain_t *chain) {
   chain->lost_run = 0;
   chain->resync_request = 0;
   chain->resyncs++;
+  memset(chain->lane_overflow, 0, sizeof(chain->lane_overflow));
 }
 
 static void push_read(cfec_chain_t *chain, const cfec_read_frame_t *read) {

@@ -73,7 +73,8 @@ typedef struct cfec_chain {
 
   /* Events */
   long substituted_lanes;
-  long skew_overflows;
+  long skew_overflows;          /* frame decisions in which a lane newly entered overflow */
+  int lane_overflow[CFEC_CORES];
   long resyncs;
   long id_alarms;
   long applies;

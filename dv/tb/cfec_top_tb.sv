@@ -503,15 +503,7 @@ module cfec_top_tb;
 
     // Read side
     compare_counter("RESYNCS", cfec_dpi_event(0));
-    if ((counter_value["SKEW_OVERFLOWS"] == 0) != (cfec_dpi_event(1) == 0)) begin
-      fail($sformatf(
-           "SKEW_OVERFLOWS is %0d, the model counted %0d",
-           counter_value["SKEW_OVERFLOWS"],
-           cfec_dpi_event(
-               1
-           )
-           ));
-    end
+    compare_counter("SKEW_OVERFLOWS", cfec_dpi_event(1));
 
     // Output stage, as the sink saw it
     compare_counter("OUT_TRUNCATIONS",
