@@ -449,9 +449,11 @@ counters at the end.
        ``top_qpsk_apply_tready_low_n32``, ``top_qpsk_apply_tready_gap_n32``
      -
    * - ``presetn`` while an apply is pending, in the clocks after it loads,
-       and a frame after it loads
+       and a frame after it loads, and ``rst_n`` while an apply is pending
+       and in the clocks after it loads
      - ``top_qpsk_presetn_in_apply_n32``, ``top_qpsk_presetn_at_load_n32``,
-       ``top_qpsk_presetn_after_load_n32``
+       ``top_qpsk_presetn_after_load_n32``, ``top_qpsk_rst_in_apply_n32``,
+       ``top_qpsk_rst_at_load_n32``
      -
    * - a port at the skew limit that repeats 8 DP symbols (spread of 34
        clocks, all lanes in time), and a port 8 clocks past the limit

@@ -393,9 +393,23 @@ package cfec_tb_pkg;
       return count;
     endfunction
 
+    // A frame that rst_n cut before the model finished it can only be
+    // recognised once its reset mark is queued, because the model's frame at
+    // this index will be a frame from after the reset.
+    function bit cut_by_reset();
+      foreach (queue[i]) begin
+        if (queue[i].kind == BEAT_DATAPATH_RESET) return queue[i].reset_boundary <= frame_index;
+      end
+      return 1'b0;
+    endfunction
+
     function void process();
       while (queue.size() > 0) begin
-        if (!step(queue[0])) break;
+        if (!step(queue[0])) begin
+          if (unknown_frame || !cut_by_reset()) break;
+          unknown_frame = 1'b1;
+          continue;
+        end
         void'(queue.pop_front());
       end
     endfunction
