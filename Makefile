@@ -33,6 +33,15 @@ TESTS ?=
 # third of the full-size build time, so make test-full runs it apart from CI
 TESTS_FULL_ONLY := decoder_smoke_errors_n128
 
+# The full-size decoder's own model takes about 1,400 CPU seconds to build,
+# which on fewer than four cores puts CI near its time limit. There the five
+# decoder cases at N = 128 go to make test-full as well, and the top-level
+# cases at N = 128 still check the same decoder against the model.
+ifeq ($(shell test $(CORES) -lt 4 && echo few),few)
+TESTS_FULL_ONLY += decoder_noiseless_n128 decoder_errors_n128 decoder_review_n128 \
+	decoder_reset_n128 decoder_long_n128
+endif
+
 require = @command -v $(1) >/dev/null || { echo "error: $(1) not found on PATH" >&2; exit 1; }
 
 .PHONY: help lint elab test test-full clean synth gate pnr formal coverage mutants sweep \
