@@ -90,11 +90,16 @@ locked-build: locked-verilate
 		{ rm -f $(BUILD_DIR)/*.o $(BUILD_DIR)/*.gch $(TEST_BINARY); echo "$(MODEL_OPT)" > $(BUILD_DIR)/model_opt.txt; }
 	$(MAKE) --no-print-directory -C $(BUILD_DIR) -f V$(TEST_TOP).mk -j $(VERILATOR_JOBS) $(MODEL_OPT)
 
-$(BUILD_DIR)/c/%.o: $(REPO_ROOT)/%.c
-	@mkdir -p $(@D)
-	$(OBJCACHE) $(CC) -O2 -MMD -MP -I$(SVDPI_INCLUDE) $(TEST_CFLAGS) -c $< -o $@
+# Every C object depends on every header of the model and of its own
+# folder. Dependency files are not used, because with the ccache base folder
+# they name paths relative to the directory make was started from, and from
+# any other directory a header edit then rebuilds nothing.
+C_HEADERS := $(sort $(wildcard $(REPO_ROOT)/dv/model/*.h \
+	$(addprefix $(REPO_ROOT)/,$(addsuffix *.h,$(dir $(TEST_C))))))
 
--include $(C_OBJECTS:.o=.d)
+$(BUILD_DIR)/c/%.o: $(REPO_ROOT)/%.c $(C_HEADERS)
+	@mkdir -p $(@D)
+	$(OBJCACHE) $(CC) -O2 -I$(SVDPI_INCLUDE) $(TEST_CFLAGS) -c $< -o $@
 
 run: build
 	cd $(REPO_ROOT) && $(TEST_BINARY) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
