@@ -103,6 +103,12 @@ package cfec_tb_pkg;
     return mask;
   endfunction
 
+  typedef enum {
+    CHOICE_OPEN,   // fits every beat compared so far
+    CHOICE_ENDED,  // fits up to a closing beat or a reset mark
+    CHOICE_FAILED
+  } choice_e;
+
   // SCOREBOARD
   class cfec_scoreboard;
     localparam int SKIP_AHEAD = 8;
@@ -130,10 +136,19 @@ package cfec_tb_pkg;
     bit       measure_latency;
     int       reset_boundary;
     int       error_prints;
+    bit       draining;  // no beat will follow and the model has run on
+
+    // Frame choice after a truncation, one entry per candidate model frame
+    bit       choosing;
+    choice_e  choice_state[SKIP_AHEAD+1];
+    int       choice_position[SKIP_AHEAD+1];  // next queued beat to compare
+    int       choice_frame[SKIP_AHEAD+1];  // model frame it is compared with
+    int       choice_beat[SKIP_AHEAD+1];
 
     function new();
       max_latency = -1;
       measure_latency = 1'b1;
+      draining = 1'b0;
     endfunction
 
     function void error(string text);
@@ -164,6 +179,105 @@ package cfec_tb_pkg;
         if (data == beat.data) return index;
       end
       return -1;
+    endfunction
+
+    // A model frame from after a queued rst_n can never come before it
+    function bit after_queued_reset(int index);
+      foreach (queue[i]) begin
+        if (queue[i].kind == BEAT_DATAPATH_RESET && queue[i].reset_boundary <= index) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Compare the queued beats with the model's frames from this candidate on.
+    // Returns 1 while the model has not finished the frame it needs.
+    function bit follow_choice(int candidate);
+      bit [TDATA_W-1:0] data;
+      int keep_bytes, last, flagged, count, beats;
+      while (choice_state[candidate] == CHOICE_OPEN &&
+             choice_position[candidate] < queue.size()) begin
+        beat_t beat;
+        beat = queue[choice_position[candidate]];
+        if (beat.kind != BEAT_DATA) begin
+          choice_state[candidate] = CHOICE_ENDED;
+          return 1'b0;
+        end
+
+        if (cfec_dpi_expected(
+                choice_frame[candidate],
+                choice_beat[candidate],
+                data,
+                keep_bytes,
+                last,
+                flagged,
+                count,
+                beats
+            ) == 0) begin
+          if (draining || after_queued_reset(choice_frame[candidate])) begin
+            choice_state[candidate] = CHOICE_FAILED;
+            return 1'b0;
+          end
+          return 1'b1;
+        end
+
+        if (beat.user[TUSER_TRUNCATED]) begin
+          choice_state[candidate] = beat.data == data && beat.last ? CHOICE_ENDED : CHOICE_FAILED;
+          return 1'b0;
+        end
+        if (beat.data != data || beat.keep != keep_mask(keep_bytes) || beat.last != (last != 0) ||
+            beat.user[TUSER_FLAGGED] != (flagged != 0)) begin
+          choice_state[candidate] = CHOICE_FAILED;
+          return 1'b0;
+        end
+
+        choice_position[candidate]++;
+        if (last != 0) begin
+          choice_frame[candidate]++;
+          choice_beat[candidate] = 0;
+        end else begin
+          choice_beat[candidate]++;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // After a truncation or presetn the sink may miss whole frames, and
+    // erased frames can be equal beat for beat. The design's frames up to the
+    // next closing beat or reset mark must then be consecutive model frames,
+    // so every candidate start is followed through all of them. A candidate
+    // is never taken before the model has finished the frames it needs, and
+    // among candidates that the beats cannot tell apart the earliest is taken.
+    // Returns 0 while the queued beats or the model's frames do not decide.
+    function bit choose_frame(output int found);
+      int fitting;
+      bit undecided;
+      bit model_behind;
+      found = -1;
+      if (!choosing) begin
+        for (int c = 0; c <= SKIP_AHEAD; c++) begin
+          choice_state[c] = CHOICE_OPEN;
+          choice_position[c] = 0;
+          choice_frame[c] = frame_index + c;
+          choice_beat[c] = 0;
+        end
+        choosing = 1'b1;
+      end
+
+      fitting      = 0;
+      undecided    = 1'b0;
+      model_behind = 1'b0;
+      for (int c = 0; c <= SKIP_AHEAD; c++) begin
+        if (follow_choice(c)) model_behind = 1'b1;
+        if (choice_state[c] != CHOICE_FAILED) begin
+          fitting++;
+          if (found < 0) found = frame_index + c;
+          if (choice_state[c] == CHOICE_OPEN) undecided = 1'b1;
+        end
+      end
+      if (model_behind || (fitting > 1 && undecided && !draining)) return 1'b0;
+
+      choosing = 1'b0;
+      return 1'b1;
     endfunction
 
     // Beats the model made for frames the sink never saw
@@ -208,8 +322,23 @@ package cfec_tb_pkg;
       if (beat_index == 0 && !unknown_frame && (after_reset || allow_skip)) begin
         int found;
         bit waiting;
-        found = find_frame(beat, after_reset ? reset_boundary : frame_index + SKIP_AHEAD, waiting);
-        if (found < 0 && waiting) return 1'b0;
+        found   = -1;
+        waiting = 1'b0;
+        if (after_reset) begin
+          found = find_frame(beat, reset_boundary, waiting);
+          if (found < 0 && waiting) return 1'b0;
+        end else begin
+          if (!choose_frame(found)) return 1'b0;
+
+          // A failed choice falls back to the first beat to show where it differs
+          if (found < 0) begin
+            error($sformatf(
+                  "the frames after stream index %0d fit no run of consecutive expected frames",
+                  frame_index
+                  ));
+            found = find_frame(beat, frame_index + SKIP_AHEAD, waiting);
+          end
+        end
         if (found >= 0) begin
           drop_frames(frame_index, found);
           frame_index = found;
@@ -408,6 +537,7 @@ package cfec_tb_pkg;
         if (!step(queue[0])) begin
           if (unknown_frame || !cut_by_reset()) break;
           unknown_frame = 1'b1;
+          choosing = 1'b0;
           continue;
         end
         void'(queue.pop_front());

@@ -582,6 +582,7 @@ module cfec_top_tb;
   task automatic finish_run();
     // Later input finishes the model's last frames
     cfec_dpi_run_on(DRAIN_CLOCKS);
+    scoreboard.draining = 1'b1;
     scoreboard.process();
     if (counters_read) compare_counters();
     if (scoreboard.queue.size() > 0) begin
