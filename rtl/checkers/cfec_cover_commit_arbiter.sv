@@ -50,7 +50,7 @@ bind cfec_commit_arbiter cfec_cover_commit_arbiter #(
     .clk        (clk),
     .rst_n      (rst_n),
     .advance    (issue.advance),
-    .after_shift(select_after_shift),
+    .after_shift(select_context.slot_index == '0),
     .selecting  (selecting),
     .early_stale(select_early_stale),
     .late_stale (late_stale),

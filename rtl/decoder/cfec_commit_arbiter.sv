@@ -88,7 +88,10 @@ module cfec_commit_arbiter
 
   logic [BANKS-1:0] candidate_reads;  // reads of the candidates on the bank ports
   context_t check_context;
+  // Only the cover module reads the slot index of the select stage
+  /* verilator lint_off UNUSEDSIGNAL */
   context_t select_context;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign candidate_reads = reads[READ_STAGES-1];
   assign check_context   = contexts[CONTEXT_STAGES-2];
@@ -288,25 +291,6 @@ module cfec_commit_arbiter
   lane_mask_t admitted;  // after rules 1 and 2
   lane_mask_t granted;  // after rule 3
   budget_t [BANKS-1:0][ENGINE_LANES-1:0] budget_before;
-  logic select_after_shift;
-
-  assign select_after_shift = select_context.slot_index == '0;
-
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_sources
-    if (bank == 0) begin : g_row_first
-      assign row_committed[bank] = select_after_shift ? committed[bank] : '0;
-    end else begin : g_row
-      assign row_committed[bank] = select_after_shift ? committed[bank] : committed[bank-1];
-    end
-
-    if (bank + 2 < BANKS) begin : g_column
-      assign column_committed[bank] = select_after_shift ? committed[bank+2] : committed[bank+1];
-    end else if (bank + 1 < BANKS) begin : g_column_next
-      assign column_committed[bank] = select_after_shift ? '0 : committed[bank+1];
-    end else begin : g_column_last
-      assign column_committed[bank] = '0;
-    end
-  end
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_select_bank
     for (genvar lane = 0; lane < ENGINE_LANES; lane++) begin : g_select_lane
@@ -382,6 +366,40 @@ module cfec_commit_arbiter
       if (issue.advance) begin
         committed <= granted;
       end
+    end
+  end
+
+  // Late stale sources
+  // The grants are routed to the banks that they make stale before they are
+  // registered, with the shift of the check stage, which becomes the select
+  // stage at the same advance. The stale check then starts from a flop, ahead
+  // of the budget scan.
+  lane_mask_t row_granted;
+  lane_mask_t column_granted;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_sources
+    if (bank == 0) begin : g_row_first
+      assign row_granted[bank] = check_after_shift ? granted[bank] : '0;
+    end else begin : g_row
+      assign row_granted[bank] = check_after_shift ? granted[bank] : granted[bank-1];
+    end
+
+    if (bank + 2 < BANKS) begin : g_column
+      assign column_granted[bank] = check_after_shift ? granted[bank+2] : granted[bank+1];
+    end else if (bank + 1 < BANKS) begin : g_column_next
+      assign column_granted[bank] = check_after_shift ? '0 : granted[bank+1];
+    end else begin : g_column_last
+      assign column_granted[bank] = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_committed <= '0;
+      column_committed <= '0;
+    end else if (issue.advance) begin
+      row_committed <= row_granted;
+      column_committed <= column_granted;
     end
   end
 
