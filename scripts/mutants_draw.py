@@ -66,12 +66,12 @@ TESTS = {
     "rtl/decoder/cfec_window_select.sv": "window_n32",
     "rtl/decoder/cfec_synd_store_slot.sv": "proof_n8",
     "rtl/decoder/cfec_synd_store_entry.sv": "proof_n8",
-    "rtl/decoder/cfec_arbiter_budget.sv": "decoder_errors_n32",
-    "rtl/decoder/cfec_arbiter_budget_lane.sv": "decoder_errors_n32",
+    "rtl/decoder/cfec_arbiter_budget.sv": "arbiter_budget",
+    "rtl/decoder/cfec_arbiter_budget_lane.sv": "arbiter_budget",
     "rtl/decoder/cfec_arbiter_commit_ports.sv": "decoder_errors_n32",
     "rtl/decoder/cfec_arbiter_flip_decode.sv": "decoder_errors_n32",
     "rtl/decoder/cfec_arbiter_popcount.sv": "decoder_errors_n32",
-    "rtl/decoder/cfec_arbiter_prefix_count.sv": "decoder_errors_n32",
+    "rtl/decoder/cfec_arbiter_prefix_count.sv": "arbiter_budget",
     "rtl/output/cfec_deframer_shifter.sv": "output_n32",
 }
 
