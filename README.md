@@ -211,7 +211,7 @@ choices took 69 seconds), and the earlier run took about 18 minutes per slot.
 | `make synth SYN_BUILD=full SYN_TOP=cfec_synd_store` | 909,940 (8 slots of 105,564, 1,024 entries of 684) | none | +1,807.5 / +2,149.4 ps; -974.5 / +49.1 ps from the commit port to the zero flags | 8:32 / 2.3 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_window` | 1,519,712 (8 slots of 158,487, crossbar 162,126) | 8 fakeram7_64x256, 16 fakeregfile_64x64 | +1,603.9 / +2,065.5 ps | 8:13 / 4.4 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_engine_bank` (one of 5) | 76,066 (16 engines of 3,283) | none | +1,828.6 / +2,155.8 ps | 4:28 / 0.5 GB |
-| `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` | 298,297 (5 budget scans of 33,579), before the budget scan was restructured | none | -729.6 / +933.6 ps, before the budget scan was restructured | 38:28 / 1.0 GB. The rerun on the restructured scan had spent 55 minutes in technology mapping of the scan and had not finished |
+| `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` | 344,989 (5 budget scans of 42,698) | none | -341.7 / +1,115.5 ps | 1:28:26 / 1.3 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_sched` | 895 | none | +1,951.5 / +2,210.6 ps | 0:27 / 0.3 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_tracker` | 38,798 | none | +1,027.3 / +1,779.3 ps | 4:54 / 0.4 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_combiner` (one of 4) | 39,358 | none | +1,831.4 / +2,159.4 ps | 3:42 / 1.0 GB |
@@ -375,7 +375,7 @@ The blocks not yet in the table stand as follows:
 | Full-size top not synthesized | `make synth SYN_BUILD=full SYN_TOP=cfec_top` was stopped after 57 minutes on a machine with a load average near 30. Reading and merging the design took 12 minutes at 2.4 GB, and the coarse synthesis had run for 44 minutes at 0.5 GB without reaching technology mapping. It has been tried once. The full size was then synthesized unit by unit (Synthesis), every unit of the top on its own, which adds up to about 3.7 million cells with every copy counted. The top's own wiring and the paths between units are not timed at full size. |
 | Reduced top fails setup at WC | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -1,414.9 ps at WC (+736.2 ps at BC) on the path from the arbiter's `pending` flag through the crossbar's flip-tile select, which drives 1,184 flip-state loads through one buffer. It has not been fixed in the RTL, because placement buffering has not been run on it. The named paths (store zero flags, read selects, budget scan, deframer shift, `enh_strobe`) have positive slack at both corners, the least being +175.3 ps at WC on the store read selects, at N = 32 only. |
 | Layout of the reduced build not finished | the engine bank, the aligner and the output stage are laid out clean (Layout). The window slot and the tracker were stopped unfinished, the crossbar and the combiner failed once each and have not been run again with the settings that fixed their failures, and seven blocks have not been run. The synthesized store slot at N = 32 is 21,232 cells, and its layout has not been tried. |
-| Budget scan fails setup at full size | `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` left -729.6 ps at WC (+933.6 ps at BC) from the arbiter's decode contexts to `commit_budget_before`, the budget scan over the 16 lanes of a bank. At N = 32 the same scan had +2,033.7 ps. The scan has since been restructured with no change of behaviour. The lowest four lanes of a bank are admitted whenever they are eligible, because a decode flips two bits at most and they cannot reach the budget, and their counts come from an adder tree. The other lanes are scanned in groups of four from every start, the used counts pass between groups one-hot, and the flips below each lane are taken from the scan instead of a prefix sum over the admitted lanes. The grants are routed to the banks that they make stale before they are registered, so the late stale check starts from a flop. The full-size rerun had not left technology mapping after 55 minutes on the loaded machine, so the path is not known to close. If it still fails, the scan must be split over two clocks, which moves the commit by a clock and must go into the specification's Arbitration and Retirement rules, the model and the RTL together. |
+| Budget scan fails setup at full size | `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` leaves -341.7 ps at WC (+1,115.5 ps at BC) on the loop from the registered late stale sources (`column_committed`) through the budget scan of one bank and the same-slot rule back into `column_committed`. The scan takes about 2.05 ns of it. Before the scan was restructured the worst path had -729.6 ps, from the decode contexts to `commit_budget_before`. The restructured scan keeps the behaviour. The lowest four lanes of a bank are admitted whenever they are eligible, because a decode flips two bits at most and they cannot reach the budget, and their counts come from an adder tree. The other lanes are scanned in groups of four from every start, the used counts pass between groups one-hot, and the flips below each lane are taken from the scan instead of a prefix sum over the admitted lanes. The grants are routed to the banks that they make stale before they are registered. Closing the rest needs the scan split over two clocks, which moves the commit by a clock and must go into the specification's Arbitration and Retirement rules, the model and the RTL together. |
 | Zero-flag path at full size | the full-size store, synthesized on its own, has -974.5 ps at WC from the commit port to `control.zero` with 30 percent of the period outside each side. The path has not been timed from the arbiter's register to the scheduler and the bank clock gates at full size, because the full-size top did not finish. If it fails there, the zero test needs a register stage, which moves the retirement check by a clock and must go into the specification's Retirement rules, the model and the RTL together. |
 | Window and store remainders not laid out | the window's own logic (61,177 cells) and the store's own logic (6,197 cells) sit in the window and store modules beside their slots, so no block of `PNR_TOPS` holds them. In the window they are mostly the hard-decision banks and the hold buffer, which at N = 32 are flop arrays of about 53,000 cells behind the RAM wrappers, and in the store the fill contributions, the store decode and the bank read selects. They need modules of their own, each under 40,000 cells, to be laid out. |
 | Port budgets between units | every block is timed with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The window crossbar is combinational between the commit arbiter's flip ports and the slots' flip rows, so a path through the three is timed only at the top (see the setup row above). The minimum input delay of 250 ps is one figure for a clock insertion delay that is about 110 ps at BC, and the outputs keep a minimum delay of -10 ps. |
