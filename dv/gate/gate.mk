@@ -10,6 +10,7 @@ GATE_SEED ?= 2
 GATE_DIR := build/gate/$(GATE_TOP)
 X_TB := cfec_gate_$(patsubst cfec_%,%,$(GATE_TOP))_x_tb
 X_LOG := $(GATE_DIR)/x_check.log
+TEST_LOG := $(GATE_DIR)/top_test.log
 CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 
 require = @command -v $(1) >/dev/null || { echo "error: $(1) not found on PATH" >&2; exit 1; }
@@ -36,13 +37,28 @@ gate-x: inputs
 	vvp -n $(GATE_DIR)/x_check.vvp 2>&1 | tee $(X_LOG); test $${PIPESTATUS[0]} -eq 0
 	@grep -q "^PASS" $(X_LOG) || { echo "error: the reset run did not pass" >&2; exit 1; }
 
+# SIMPLE GATES
+# Yosys flattens every cell into the assignments and flops of its function
+# and keeps the design's own modules. Verilator took over 48 minutes and 8 GB
+# on the netlist of cell instances, because it inlines each one.
+GATE_SIMPLE := $(GATE_DIR)/simple_gates.v
+
+$(GATE_SIMPLE): $(GATE_NETLIST) dv/gate/gate_simple.tcl dv/gate/cfec_gate_seq_cells.sv | inputs
+	$(call require,yosys)
+	@mkdir -p $(GATE_DIR)
+	GATE_NETLIST=$(GATE_NETLIST) CELL_DIR=$(CELL_DIR) SEQ_CELLS=dv/gate/cfec_gate_seq_cells.sv \
+		GATE_SIMPLE=$@.tmp yosys -q -l $(GATE_DIR)/simple_gates.log -c dv/gate/gate_simple.tcl
+	mv $@.tmp $@
+
 # TOP-LEVEL TEST
 # The testbench of the RTL top runs the netlist in its place. CFEC_GATE leaves
 # out the probes that read decoder counters through the hierarchy. The model
 # is compiled at -O0, because at -O2 its C++ takes about seven minutes per
 # 20,000 cells on two jobs, against about one minute.
-gate-test: inputs
+gate-test: inputs $(GATE_SIMPLE)
 	$(MAKE) --no-print-directory -f dv/tb/top.mk run N=32 CASE=$(GATE_CASE) SEED=$(GATE_SEED) \
 		COVERAGE=0 TEST_NAME=gate_$(GATE_TOP) TEST_DEFINES=CFEC_GATE TEST_FLAGS=dv/gate/gate.vlt \
 		TEST_OPT=-O0 \
-		TOP_SV="-f dv/gate/cells_verilator.f -f rtl/cfec_macros.f $(abspath $(GATE_NETLIST))"
+		TOP_SV="dv/gate/cfec_gate_seq_cells.sv -f rtl/cfec_macros.f $(abspath $(GATE_SIMPLE))" \
+		2>&1 | tee $(TEST_LOG); test $${PIPESTATUS[0]} -eq 0
+	@grep -q "^PASS" $(TEST_LOG) || { echo "error: the top-level test did not pass" >&2; exit 1; }
