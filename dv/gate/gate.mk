@@ -42,8 +42,15 @@ gate-x: inputs
 # and keeps the design's own modules. Verilator took over 48 minutes and 8 GB
 # on the netlist of cell instances, because it inlines each one.
 GATE_SIMPLE := $(GATE_DIR)/simple_gates.v
+GATE_SOURCE := $(GATE_DIR)/netlist_path.txt
 
-$(GATE_SIMPLE): $(GATE_NETLIST) dv/gate/gate_simple.tcl dv/gate/cfec_gate_seq_cells.sv | inputs
+# A netlist from another path remakes the simple gates even when it is older
+.PHONY: $(GATE_SOURCE)
+$(GATE_SOURCE):
+	@mkdir -p $(GATE_DIR)
+	@echo "$(abspath $(GATE_NETLIST))" | cmp -s - $@ || echo "$(abspath $(GATE_NETLIST))" > $@
+
+$(GATE_SIMPLE): $(GATE_NETLIST) $(GATE_SOURCE) dv/gate/gate_simple.tcl dv/gate/cfec_gate_seq_cells.sv | inputs
 	$(call require,yosys)
 	@mkdir -p $(GATE_DIR)
 	GATE_NETLIST=$(GATE_NETLIST) CELL_DIR=$(CELL_DIR) SEQ_CELLS=dv/gate/cfec_gate_seq_cells.sv \
@@ -55,9 +62,11 @@ $(GATE_SIMPLE): $(GATE_NETLIST) dv/gate/gate_simple.tcl dv/gate/cfec_gate_seq_ce
 # out the probes that read decoder counters through the hierarchy. The model
 # is compiled at -O0, because at -O2 its C++ takes about seven minutes per
 # 20,000 cells on two jobs, against about one minute.
+# Gate and DFG merging are turned off, because they fold the crossbar's wide
+# OR trees into single expressions on which gcc took over 8 GB at -O0.
 gate-test: inputs $(GATE_SIMPLE)
 	$(MAKE) --no-print-directory -f dv/tb/top.mk run N=32 CASE=$(GATE_CASE) SEED=$(GATE_SEED) \
-		COVERAGE=0 TEST_NAME=gate_$(GATE_TOP) TEST_DEFINES=CFEC_GATE TEST_FLAGS=dv/gate/gate.vlt \
+		COVERAGE=0 TEST_NAME=gate_$(GATE_TOP) TEST_DEFINES=CFEC_GATE TEST_FLAGS="dv/gate/gate.vlt -fno-gate -fno-dfg" \
 		TEST_OPT=-O0 \
 		TOP_SV="dv/gate/cfec_gate_seq_cells.sv -f rtl/cfec_macros.f $(abspath $(GATE_SIMPLE))" \
 		2>&1 | tee $(TEST_LOG); test $${PIPESTATUS[0]} -eq 0
