@@ -15,7 +15,7 @@ CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 
 require = @command -v $(1) >/dev/null || { echo "error: $(1) not found on PATH" >&2; exit 1; }
 
-.PHONY: gate gate-x gate-test inputs
+.PHONY: gate gate-x gate-test inputs FORCE
 
 # Only the top has a top-level test
 gate: gate-x $(if $(filter cfec_top,$(GATE_TOP)),gate-test)
@@ -37,6 +37,8 @@ gate-x: inputs
 	vvp -n $(GATE_DIR)/x_check.vvp 2>&1 | tee $(X_LOG); test $${PIPESTATUS[0]} -eq 0
 	@grep -q "^PASS" $(X_LOG) || { echo "error: the reset run did not pass" >&2; exit 1; }
 
+FORCE:
+
 # SIMPLE GATES
 # Yosys flattens every cell into the assignments and flops of its function
 # and keeps the design's own modules. Verilator took over 48 minutes and 8 GB
@@ -45,8 +47,7 @@ GATE_SIMPLE := $(GATE_DIR)/simple_gates.v
 GATE_SOURCE := $(GATE_DIR)/netlist_path.txt
 
 # A netlist from another path remakes the simple gates even when it is older
-.PHONY: $(GATE_SOURCE)
-$(GATE_SOURCE):
+$(GATE_SOURCE): FORCE
 	@mkdir -p $(GATE_DIR)
 	@echo "$(abspath $(GATE_NETLIST))" | cmp -s - $@ || echo "$(abspath $(GATE_NETLIST))" > $@
 
