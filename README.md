@@ -171,11 +171,27 @@ clocks, so its latency is printed but not checked.
 | Line, branch and cover-point coverage of the N = 32 and unit runs | 99.8% of lines (449 of 450) and 99.7% of branches (744 of 746); 71 of the 73 planned cover points hit, and the other two excluded with their reasons (Known issues) | `make coverage` |
 | Mutants, 30 deliberate test bugs in `mutants/ci.list` (m23 and m31 to m35 dropped, m36 drawn) | 28 killed by their tests, m14 proved equivalent with eqy (`mutants/m14.eqy`), m16 waived (Known issues). m36 was run alone, after the CI run in which the other 29 ran | `make mutants` |
 | Synthesized output stage (N = 32) started from X in Icarus: both resets low for 16 clocks with idle inputs, then tvalid, tlast, tuser, tkeep and the status outputs must be 0 or 1 on each of the 256 clocks from the release | passes from the first clock after the release | `make gate GATE_TOP=cfec_output_stage` |
-| Synthesized reduced top started from X in Icarus, same reset sequence, with pready, pslverr and irq also checked | failed before the output register's flags were reset (tlast and tuser unknown on all 256 clocks, the other outputs known from the first clock); not run again since (see Known issues) | `make gate` |
-| Synthesized reduced top against the C model in Verilator, with the top-level testbench on `qpsk_noisy_n32` (seed 2) and without its decoder probes | not run to the end: the Verilator build of the netlist was stopped after 48 minutes (see Known issues) | `make gate` |
+| Synthesized reduced top started from X in Icarus, same reset sequence, with pready, pslverr and irq also checked | passes from the first clock after the release, on a netlist made after the output register's flags were reset (4 min 20 s, 5.0 GB). A netlist made before that fix fails with tlast and tuser unknown on all 256 clocks, as it should | `make gate` |
+| Synthesized reduced top against the C model in Verilator, with the top-level testbench on `qpsk_noisy_n32` (seed 2) and without its decoder probes | passes, 48 frames and 2,755 beats bit for bit, at most 169 clocks of latency. The build took 23 minutes at 6.5 GB peak on two jobs (Verilator 12 minutes at 6.3 GB, the C++ 10 minutes, the run 1 minute) | `make gate` |
 
 The proof times are given in Formal proofs, and `make formal` prints the
 time of each task.
+
+`make gate` takes the reduced top netlist of `make synth SYN_BUILD=reduced
+SYN_TOP=cfec_top` (or the one named by `GATE_NETLIST`) and checks it twice.
+Icarus runs it on the platform's own cell models, so every flop starts at X,
+and the reset testbench checks the control outputs after both resets. For
+Verilator, Yosys first flattens each cell into the assignments and flops of
+its function and keeps the design's own modules (`dv/gate/gate_simple.tcl`),
+and the repeated units are built once rather than inlined. The top-level
+testbench then runs that netlist in place of the RTL. Gate and DFG merging are
+turned off in that build, because they fold the crossbar's wide OR trees into
+single expressions, and gcc took over 8 GB on one such file at `-O0`. Either
+check fails the target when a tool, the netlist or its PASS line is missing.
+The results above are for the netlist synthesized after the flip tile was
+decoded in each window slot (507,991 cells in 38 distinct modules), and the
+failing reset run is for the one before the output fix. `make gate` is not
+part of CI.
 
 ## Synthesis
 
@@ -379,7 +395,6 @@ The blocks not yet in the table stand as follows:
 | Zero-flag path at full size | the full-size store, synthesized on its own, has -974.5 ps at WC from the commit port to `control.zero` with 30 percent of the period outside each side. The path has not been timed from the arbiter's register to the scheduler and the bank clock gates at full size, because the full-size top did not finish. If it fails there, the zero test needs a register stage, which moves the retirement check by a clock and must go into the specification's Retirement rules, the model and the RTL together. |
 | Window and store remainders not laid out | the window's own logic (61,177 cells) and the store's own logic (6,197 cells) sit in the window and store modules beside their slots, so no block of `PNR_TOPS` holds them. In the window they are mostly the hard-decision banks and the hold buffer, which at N = 32 are flop arrays of about 53,000 cells behind the RAM wrappers, and in the store the fill contributions, the store decode and the bank read selects. They need modules of their own, each under 40,000 cells, to be laid out. |
 | Port budgets between units | every block is timed with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The window crossbar is combinational between the commit arbiter's flip ports and the slots' flip rows, so a path through the three is timed only at the top (see the setup row above). The minimum input delay of 250 ps is one figure for a clock insertion delay that is about 110 ps at BC, and the outputs keep a minimum delay of -10 ps. |
-| Gate-level top test not finished | `make gate` builds the top-level testbench on the reduced top netlist (189,384 cells in 39 distinct modules) at `-O0`. Verilator alone ran for 48 minutes of wall time at a load average near 50 and was stopped at 8 GB before it wrote the model. The same flow with the RTL in place of the netlist passes `qpsk_noisy_n32`. The reset check from X on the top netlist was run before the output register's flags were reset and failed on tlast and tuser; it has not been run on a new top netlist since, while the output stage netlist now passes it. `make gate` is not part of CI. |
 | Flip order proof bounded | `make formal` proves no double flip only to depth 17, which covers decodes read up to 3 slots apart. A k-induction gave no answer in six minutes. Reads 8 slots apart, where the next iteration clears the touched flag of the other parity, are checked in simulation only (Formal proofs, No bit flipped twice). |
 | CI time | `.ci/run` took 46 minutes 39 seconds on a clean clone on this 8-core machine with layouts and syntheses beside it, against an aim of 30 minutes. It has not been run whole on two cores. Its 9,956 CPU seconds put a two-core run at 83 minutes or more, against an aim of well under 100 and the 120 minutes after which a CI run does not land. Verilator's hierarchical blocks were tried for the window slot, store slot and engine (the engine bank is refused because of its modport ports) and cut the N = 32 decoder's C++ from 42 to 23 MB, but they are not used, because their builds warn and report a false combinational loop and no test has run on them. |
 | Excluded cover points | `c_budget_drop` cannot be reached at N = 32, where a bank has four lanes of at most two flips against a budget of 8. The full-size decoder cases reach it but are built without coverage, and an instrumented arbiter test at N = 128 did not finish compiling in 45 minutes. `c_core_count_change_in_traffic` is reached only by the core-count case, which fails. Both are excluded in `dv/coverage_waivers.txt` with these reasons, and `make coverage` prints them. |
