@@ -76,7 +76,7 @@ module cfec_synd_store
 
   // STORE DECODE
   logic [STORES-1:0][BANKS-1:0] own_select;
-  logic [STORES-1:0][PARTS-1:0][BANKS-1:0] cross_select;
+  logic [STORES-1:0][PARTS-1:0][BANKS-1:0][COMMIT_BUDGET-1:0] cross_select;
   logic [STORES-1:0][BANKS-1:0] bank_select;
   logic [STORES-1:0] accumulate;
   logic [STORES-1:0] lead;
@@ -85,14 +85,23 @@ module cfec_synd_store
 
   always_comb begin
     for (int store = 0; store < STORES; store++) begin
-      logic store_read;
-      store_read = 1'b0;
       for (int bank = 0; bank < BANKS; bank++) begin
         own_select[store][bank] = commit.own_store[bank] == store_t'(store);
         for (int part = 0; part < PARTS; part++) begin
-          cross_select[store][part][bank] =
-              commit.cross_store[flip_port(bank, part, 0)] == store_t'(store);
+          for (int index = 0; index < COMMIT_BUDGET; index++) begin
+            cross_select[store][part][bank][index] =
+                commit.cross_store[flip_port(bank, part, index)] == store_t'(store);
+          end
         end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int store = 0; store < STORES; store++) begin
+      logic store_read;
+      store_read = 1'b0;
+      for (int bank = 0; bank < BANKS; bank++) begin
         bank_select[store][bank] = issue.bank_store[bank] == store_t'(store);
         store_read |= issue.advance && issue.bank_read[bank] && bank_select[store][bank];
       end

@@ -13,7 +13,7 @@ module cfec_synd_store_slot
     input synd_t [BANKS-1:0][ENGINE_LANES-1:0] bank_own_syndrome,
     input logic  [TILES-1:0]                   own_tile,        // one-hot
 
-    input logic  [PARTS-1:0][      BANKS-1:0] cross_select,    // bank groups aimed at this store
+    input logic  [PARTS-1:0][BANKS-1:0][COMMIT_BUDGET-1:0] cross_select,  // ports aimed at this store
     input logic  [CROSS_PORTS-1:0]            cross_valid,
     input row_t  [CROSS_PORTS-1:0]            cross_entry,
     input synd_t [CROSS_PORTS-1:0]            cross_syndrome,
@@ -66,7 +66,8 @@ module cfec_synd_store_slot
 
   // CROSSING UPDATES
   // No two banks send the same part to one store, so each part takes one bank
-  // group by AND-OR before its entries are decoded.
+  // group by AND-OR before its entries are decoded. Every port carries its own
+  // copy of the store number, and each copy selects only its own port.
   logic [PARTS-1:0][COMMIT_BUDGET-1:0] port_valid;
   row_t [PARTS-1:0][COMMIT_BUDGET-1:0] port_entry;
   synd_t [PARTS-1:0][COMMIT_BUDGET-1:0] port_syndrome;
@@ -79,7 +80,7 @@ module cfec_synd_store_slot
     for (int part = 0; part < PARTS; part++) begin
       for (int bank = 0; bank < BANKS; bank++) begin
         for (int index = 0; index < COMMIT_BUDGET; index++) begin
-          if (cross_select[part][bank]) begin
+          if (cross_select[part][bank][index]) begin
             port_valid[part][index] |= cross_valid[flip_port(bank, part, index)];
             port_entry[part][index] |= cross_entry[flip_port(bank, part, index)];
             port_syndrome[part][index] |= cross_syndrome[flip_port(bank, part, index)];
@@ -98,6 +99,22 @@ module cfec_synd_store_slot
     end
   end
 
+  // CROSSING FAN-OUT
+  // A port syndrome is gated per tile before it reaches the entries, so that
+  // no net of the commit path drives more than one tile of entries.
+  synd_t [PARTS*COMMIT_BUDGET-1:0][TILES-1:0] tile_port_syndromes;
+
+  always_comb begin
+    for (int part = 0; part < PARTS; part++) begin
+      for (int index = 0; index < COMMIT_BUDGET; index++) begin
+        for (int tile = 0; tile < TILES; tile++) begin
+          tile_port_syndromes[part*COMMIT_BUDGET+index][tile] =
+              port_entry[part][index][ROW_W-1-:3] == 3'(tile) ? port_syndrome[part][index] : '0;
+        end
+      end
+    end
+  end
+
   // ENTRIES
   synd_t [N-1:0] visible;
   logic [N-1:0] lookup_flags;
@@ -109,12 +126,14 @@ module cfec_synd_store_slot
     localparam int OFFSET = entry % ROWS_PER_WRITE;
 
     logic [PARTS*COMMIT_BUDGET-1:0] entry_cross_hits;
+    synd_t [PARTS*COMMIT_BUDGET-1:0] entry_cross_syndromes;
     synd_t fill_syndrome;
     logic hit;
     logic [1:0] touched;
 
     for (genvar port = 0; port < PARTS * COMMIT_BUDGET; port++) begin : g_port
       assign entry_cross_hits[port] = cross_hits[port][entry];
+      assign entry_cross_syndromes[port] = tile_port_syndromes[port][TILE];
     end
 
     assign fill_syndrome = (accumulate ? column_syndromes[entry] : '0)
@@ -124,7 +143,7 @@ module cfec_synd_store_slot
         .clk             (clk),
         .rst_n           (rst_n),
         .update_hits     ({entry_cross_hits, own_hits[entry]}),
-        .update_syndromes({port_syndrome, own_syndrome[LANE]}),
+        .update_syndromes({entry_cross_syndromes, own_syndrome[LANE]}),
         .fill_syndrome   (fill_syndrome),
         .clear           (clear),
         .touched_clear   (read_clear & {2{read_tile[TILE]}}),
