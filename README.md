@@ -208,7 +208,7 @@ choices took 69 seconds), and the earlier run took about 18 minutes per slot.
 |---|---|---|---|---|
 | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` | 509,725 | 6 fakeregfile_128x64 | -1,414.9 / +736.2 ps | 23:36 / 1.5 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_top` | not finished | | | stopped after 57 minutes, before technology mapping (2.4 GB peak) |
-| `make synth SYN_BUILD=full SYN_TOP=cfec_synd_store` | 909,940 (8 slots of 105,564, 1,024 entries of 684) | none | +1,807.5 / +2,149.4 ps; -974.5 / +49.1 ps from the commit port to the zero flags | 8:32 / 2.3 GB |
+| `make synth SYN_BUILD=full SYN_TOP=cfec_synd_store` | 931,933 (8 slots of 108,270, 1,024 entries of 684) | none | +1,816.6 / +2,155.7 ps; -243.5 / +390.0 ps from the commit port to the zero flags | 43:45 / 2.4 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_window` | 1,519,712 (8 slots of 158,487, crossbar 162,126) | 8 fakeram7_64x256, 16 fakeregfile_64x64 | +1,603.9 / +2,065.5 ps | 8:13 / 4.4 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_engine_bank` (one of 5) | 76,066 (16 engines of 3,283) | none | +1,828.6 / +2,155.8 ps | 4:28 / 0.5 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` | 298,297 (5 budget scans of 33,579) | none | -729.6 / +933.6 ps | 38:28 / 1.0 GB |
@@ -223,9 +223,10 @@ choices took 69 seconds), and the earlier run took about 18 minutes per slot.
 | `make synth SYN_BUILD=full SYN_TOP=cfec_regs` | 15,583 | none | +1,673.8 / +2,076.9 ps | 1:29 / 0.4 GB |
 
 The reduced top and the full-size top were run on this 8-core machine with a
-load average near 30, and the full-size units at a load average of 10 to 18.
-Times cover synthesis, and the timing steps take a few minutes more (about 14
-for the reduced top). Slack is taken over register paths, and the paths from
+load average near 30, and the full-size units at a load average of 10 to 18,
+except the store, whose last run saw a load average of 35 to 48. Times cover
+synthesis, and the timing steps take a few minutes more (about 14 for the
+reduced top). Slack is taken over register paths, and the paths from
 the reset inputs are left out because the resets are unbuffered until
 placement (-3,397.9 / -544.6 ps in the reduced top). Hold slack with ideal
 clocks is -1.9 ps at WC and -11.9 ps at BC in the reduced top.
@@ -234,10 +235,34 @@ The full-size top did not finish, so the full size was synthesized unit by
 unit from the same config. Each unit is timed with 30 percent of the period
 outside each side of its ports, which is pessimistic for a path that runs
 through the unit from port to port. In the full-size store that path is the
-zero flag, from the arbiter's commit port through the entry update, the
-17-input XOR and the 2,176-input OR to `control.zero` (-974.5 ps at WC). In the
-reduced top the same path has +327.5 ps at WC from register to register, and
-at full size it has not been timed from register to register (Known issues).
+zero flag, from the arbiter's commit port through the port select, the entry
+update, the 17-input XOR and the 2,176-input OR to `control.zero`.
+
+The zero-flag path had -974.5 ps at WC while one compare per bank group
+selected all eight ports of that group, and each selected port syndrome drove
+the 128 entries of a store through one gate. Each crossing port is now
+selected by its own copy of the store number, and its syndrome is gated per
+tile before it reaches the entries, so no net on the path drives more than
+one tile. This leaves -243.5 ps at WC in the store alone. The path takes
+1.18 ns inside the store (port select 0.24 ns, tile gate and entry fan-out
+0.27 ns, XOR 0.25 ns, OR tree 0.41 ns), against the 0.95 ns that the port
+budgets leave. The behaviour is unchanged at every clock.
+
+At full size the path was also timed from register to register, with the
+same flow, config and SDC, on a synthesis wrapper that is not part of the
+repository. The wrapper holds the arbiter's commit registers and commit port
+logic (`cfec_arbiter_commit_ports`), the store, the scheduler and the five bank
+clock gates, and every other input comes from a register. The worst path,
+-1,164.4 ps at WC and +742.5 ps at BC, starts at the arbiter's `commit_base`,
+runs through the store's zero flag and the scheduler's gating into
+`bank_read`, and ends at the touched flags that the read clears. Of its
+3.59 ns, 1.39 ns is `commit_base` and its unbuffered fan-out (one inverter
+drives 302 loads), 1.45 ns the store up to `control.zero`, 0.35 ns the
+scheduler and 0.40 ns the read clear into the touched flags. Placement will
+buffer the fan-out, and the slow edge it leaves also adds about 0.2 ns inside
+the store. The rest then comes to about 2.0 ns, which leaves roughly 0.4 ns
+for the register and a buffer tree of 300 loads. The path is therefore
+marginal, and it has not been timed after placement (Known issues).
 
 Cells per unit in the reduced top (`make synth SYN_BUILD=reduced
 SYN_TOP=cfec_top`):
@@ -376,7 +401,7 @@ The blocks not yet in the table stand as follows:
 | Reduced top fails setup at WC | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -1,414.9 ps at WC (+736.2 ps at BC) on the path from the arbiter's `pending` flag through the crossbar's flip-tile select, which drives 1,184 flip-state loads through one buffer. It has not been fixed in the RTL, because placement buffering has not been run on it. The named paths (store zero flags, read selects, budget scan, deframer shift, `enh_strobe`) have positive slack at both corners, the least being +175.3 ps at WC on the store read selects, at N = 32 only. |
 | Layout of the reduced build not finished | the engine bank, the aligner and the output stage are laid out clean (Layout). The window slot and the tracker were stopped unfinished, the crossbar and the combiner failed once each and have not been run again with the settings that fixed their failures, and seven blocks have not been run. The synthesized store slot at N = 32 is 21,232 cells, and its layout has not been tried. |
 | Budget scan fails setup at full size | `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` leaves -729.6 ps at WC (+933.6 ps at BC) from the arbiter's decode contexts to `commit_budget_before`, the budget scan over the 16 lanes of a bank. At N = 32 the same scan has +2,033.7 ps. It has not been fixed. Splitting the scan over two clocks moves the commit by a clock, which the specification's Arbitration and Retirement rules, the model and the RTL must take together. |
-| Zero-flag path at full size | the full-size store, synthesized on its own, has -974.5 ps at WC from the commit port to `control.zero` with 30 percent of the period outside each side. The path has not been timed from the arbiter's register to the scheduler and the bank clock gates at full size, because the full-size top did not finish. If it fails there, the zero test needs a register stage, which moves the retirement check by a clock and must go into the specification's Retirement rules, the model and the RTL together. |
+| Zero-flag path at full size | from register to register at full size, the path from the arbiter's `commit_base` through the store's zero flag, the scheduler's gating and `bank_read` into the store's touched flags has -1,164.4 ps at WC (+742.5 ps at BC) after synthesis (Synthesis). The store alone has -243.5 ps at WC from the commit port to `control.zero`, after the port select and the crossing fan-out were restructured (from -974.5 ps). Most of the miss is the unbuffered fan-out of `commit_base`, which placement buffers, and without it about 0.4 ns is left for that buffer tree. Placement has not been run on this path. If it still fails, the zero test needs a register stage, which moves the retirement check, the gating decision and the early end by a clock and must go into the specification's Retirement rules and Schedule, the model and the RTL together. That change has not been made. |
 | Window and store remainders not laid out | the window's own logic (61,177 cells) and the store's own logic (6,197 cells) sit in the window and store modules beside their slots, so no block of `PNR_TOPS` holds them. In the window they are mostly the hard-decision banks and the hold buffer, which at N = 32 are flop arrays of about 53,000 cells behind the RAM wrappers, and in the store the fill contributions, the store decode and the bank read selects. They need modules of their own, each under 40,000 cells, to be laid out. |
 | Port budgets between units | every block is timed with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The window crossbar is combinational between the commit arbiter's flip ports and the slots' flip rows, so a path through the three is timed only at the top (see the setup row above). The minimum input delay of 250 ps is one figure for a clock insertion delay that is about 110 ps at BC, and the outputs keep a minimum delay of -10 ps. |
 | Gate-level top test not finished | `make gate` builds the top-level testbench on the reduced top netlist (189,384 cells in 39 distinct modules) at `-O0`. Verilator alone ran for 48 minutes of wall time at a load average near 50 and was stopped at 8 GB before it wrote the model. The same flow with the RTL in place of the netlist passes `qpsk_noisy_n32`. The reset check from X on the top netlist was run before the output register's flags were reset and failed on tlast and tuser; it has not been run on a new top netlist since, while the output stage netlist now passes it. `make gate` is not part of CI. |
