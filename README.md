@@ -207,7 +207,7 @@ choices took 69 seconds), and the earlier run took about 18 minutes per slot.
 | Run | Cells | Memory macros | Worst setup slack WC / BC | Time / peak memory |
 |---|---|---|---|---|
 | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` | 509,725 | 6 fakeregfile_128x64 | -1,414.9 / +736.2 ps | 23:36 / 1.5 GB |
-| `make synth SYN_BUILD=full SYN_TOP=cfec_top` | not finished | | | stopped after 57 minutes, before technology mapping (2.4 GB peak) |
+| `make synth SYN_BUILD=full SYN_TOP=cfec_top` | not finished | | | second attempt stopped after 2:03:30 just after ABC, before the netlist was written (4.8 GB peak), first attempt after 57 minutes before technology mapping (2.4 GB peak) |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_synd_store` | 909,940 (8 slots of 105,564, 1,024 entries of 684) | none | +1,807.5 / +2,149.4 ps; -974.5 / +49.1 ps from the commit port to the zero flags | 8:32 / 2.3 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_window` | 1,519,712 (8 slots of 158,487, crossbar 162,126) | 8 fakeram7_64x256, 16 fakeregfile_64x64 | +1,603.9 / +2,065.5 ps | 8:13 / 4.4 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_engine_bank` (one of 5) | 76,066 (16 engines of 3,283) | none | +1,828.6 / +2,155.8 ps | 4:28 / 0.5 GB |
@@ -222,8 +222,9 @@ choices took 69 seconds), and the earlier run took about 18 minutes per slot.
 | `make synth SYN_BUILD=full SYN_TOP=cfec_output_stage` | 12,538 | 17 fakeregfile_128x64 | +1,664.8 / +2,105.5 ps | 0:35 / 0.3 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_regs` | 15,583 | none | +1,673.8 / +2,076.9 ps | 1:29 / 0.4 GB |
 
-The reduced top and the full-size top were run on this 8-core machine with a
-load average near 30, and the full-size units at a load average of 10 to 18.
+The reduced top and the first attempt at the full-size top were run on this
+8-core machine with a load average near 30, the second attempt at 3 rising to
+40, and the full-size units at a load average of 10 to 18.
 Times cover synthesis, and the timing steps take a few minutes more (about 14
 for the reduced top). Slack is taken over register paths, and the paths from
 the reset inputs are left out because the resets are unbuffered until
@@ -238,6 +239,45 @@ zero flag, from the arbiter's commit port through the entry update, the
 17-input XOR and the 2,176-input OR to `control.zero` (-974.5 ps at WC). In the
 reduced top the same path has +327.5 ps at WC from register to register, and
 at full size it has not been timed from register to register (Known issues).
+
+### Full-size top
+
+The full-size top has been started twice with the settings above and has not
+finished. Both runs were stopped by hand, and their steps took these times:
+
+| Step | First attempt | Second attempt |
+|---|---|---|
+| Reading and merging (`1_1_yosys_canonicalize`) | 12:06, 2.4 GB | 2:15, 2.3 GB |
+| Coarse synthesis of the whole hierarchy, then again after the keep decision | 44 minutes, stopped at their end | 2:40 and 2:15 |
+| Fine synthesis up to ABC (techmap, flip-flop mapping and their opt passes) | not reached | 28 minutes, 4.8 GB |
+| ABC, one module at a time | not reached | 88 minutes for all 49 modules |
+| Netlist clean-up and write, then timing | not reached | stopped at the start (`splitnets`) |
+| Load average | near 30 | 3 at the start, 20 to 40 from the techmap on |
+
+What we learned from the two runs:
+
+- No single pass took the first attempt's 44 minutes. The log and the
+  module dump written after coarse synthesis show that both coarse steps had
+  finished, and its reading step ran at 22 percent of a core, so the load
+  explains the time.
+- Nothing runs on the whole flattened design. Every unit stays a module of
+  its own, and the merged top (28.8 MB of RTLIL) is about the sum of the
+  units. The unit runs spent 16 seconds (store) to 2.5 minutes (arbiter) in
+  the same coarse steps.
+- ABC is the long step. It maps the modules one after another in name order,
+  and the unit logs add up to about 52 minutes of it at a load of 10 to 18,
+  16 of them in the arbiter and its budget scans. In the second attempt the
+  merged budget scan module took 14 minutes, and one aligner took 17.
+- The four aligners, four combiners and five engine banks are mapped once per
+  copy. Each takes its index as a parameter and picks its own slice of shared
+  signals, so `syn/dedup_modules.py` finds different bodies. Passing the
+  slices in as ports would let them merge and save about 15 minutes of ABC
+  by the unit logs.
+
+No setting was changed for the second attempt, because neither log shows a
+pass that the unit runs did not also run. The second attempt was stopped at
+2:03:30 because of the time set for it, so the cell counts, memory macros,
+timing and named paths of the full-size top are still missing.
 
 Cells per unit in the reduced top (`make synth SYN_BUILD=reduced
 SYN_TOP=cfec_top`):
@@ -372,7 +412,7 @@ The blocks not yet in the table stand as follows:
 | Core-count change | at N = 32 (`top_qpsk_core_count_change_n32`) every frame, flag, interrupt and the uncorrectable count agree with the model after `CORE_EN` goes from four cores to three and back, but one corrected one is counted in `CORR_ONES[3]` that the model counts in `CORR_ONES[0]` (12 against 11 and 9 against 10). The scheduler tags each block with the three-core setting in force when the block is filled rather than with the setting of the frame it came from, so the blocks of the boundary frame are counted with the three-core map. The full-size case (`top_qpsk_core_count_change_n128`) agrees on every frame, flag and interrupt too and differs in the same counters (`CORR_ONES[0]` 158 against 171). |
 | Blocks held through a software resynchronization | in the model, a resynchronization in clean traffic (`top_qpsk_resync_n128`) lets about six blocks leave unflagged about 330 clocks after their last input symbol. The specification's Latency section exempts them, but target 1 as the requirements state it is missed for them. |
 | ID alarm right after a core-count apply | the RTL checks the core IDs every clock and the model only at frame decisions. Going to three cores while the port that carries ID 3 stays enabled should raise no alarm, but from the code the RTL will alarm for about 8 clocks. This was found by reading and has not been run. |
-| Full-size top not synthesized | `make synth SYN_BUILD=full SYN_TOP=cfec_top` was stopped after 57 minutes on a machine with a load average near 30. Reading and merging the design took 12 minutes at 2.4 GB, and the coarse synthesis had run for 44 minutes at 0.5 GB without reaching technology mapping. It has been tried once. The full size was then synthesized unit by unit (Synthesis), every unit of the top on its own, which adds up to about 3.7 million cells with every copy counted. The top's own wiring and the paths between units are not timed at full size. |
+| Full-size top not synthesized | `make synth SYN_BUILD=full SYN_TOP=cfec_top` has been stopped twice on a loaded machine (load average 20 to 40 for most of each run). The first attempt was stopped after 57 minutes at the end of coarse synthesis. The second reached ABC after 36 minutes at a peak of 4.8 GB, mapped all 49 modules in 88 minutes, and was stopped after 2:03:30 in the clean-up that follows, before the netlist was written (Synthesis, Full-size top). The full size was then synthesized unit by unit (Synthesis), every unit of the top on its own, which adds up to about 3.7 million cells with every copy counted. The top's own wiring and the paths between units are not timed at full size. |
 | Reduced top fails setup at WC | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -1,414.9 ps at WC (+736.2 ps at BC) on the path from the arbiter's `pending` flag through the crossbar's flip-tile select, which drives 1,184 flip-state loads through one buffer. It has not been fixed in the RTL, because placement buffering has not been run on it. The named paths (store zero flags, read selects, budget scan, deframer shift, `enh_strobe`) have positive slack at both corners, the least being +175.3 ps at WC on the store read selects, at N = 32 only. |
 | Layout of the reduced build not finished | the engine bank, the aligner and the output stage are laid out clean (Layout). The window slot and the tracker were stopped unfinished, the crossbar and the combiner failed once each and have not been run again with the settings that fixed their failures, and seven blocks have not been run. The synthesized store slot at N = 32 is 21,232 cells, and its layout has not been tried. |
 | Budget scan fails setup at full size | `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` leaves -729.6 ps at WC (+933.6 ps at BC) from the arbiter's decode contexts to `commit_budget_before`, the budget scan over the 16 lanes of a bank. At N = 32 the same scan has +2,033.7 ps. It has not been fixed. Splitting the scan over two clocks moves the commit by a clock, which the specification's Arbitration and Retirement rules, the model and the RTL must take together. |
