@@ -223,7 +223,7 @@ choices took 69 seconds), and the earlier run took about 18 minutes per slot.
 | Run | Cells | Memory macros | Worst setup slack WC / BC | Time / peak memory |
 |---|---|---|---|---|
 | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` | 509,725 | 6 fakeregfile_128x64 | -1,414.9 / +736.2 ps | 23:36 / 1.5 GB |
-| `make synth SYN_BUILD=full SYN_TOP=cfec_top` | not finished | | | stopped after 57 minutes, before technology mapping (2.4 GB peak) |
+| `make synth SYN_BUILD=full SYN_TOP=cfec_top` | not finished | | | second attempt stopped after 2:03:30 just after ABC, before the netlist was written (4.8 GB peak), first attempt after 57 minutes before technology mapping (2.4 GB peak) |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_synd_store` | 931,933 (8 slots of 108,270, 1,024 entries of 684) | none | +1,816.6 / +2,155.7 ps; -243.5 / +390.0 ps from the commit port to the zero flags | 43:45 / 2.4 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_window` | 1,519,712 (8 slots of 158,487, crossbar 162,126) | 8 fakeram7_64x256, 16 fakeregfile_64x64 | +1,603.9 / +2,065.5 ps | 8:13 / 4.4 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_engine_bank` (one of 5) | 76,066 (16 engines of 3,283) | none | +1,828.6 / +2,155.8 ps | 4:28 / 0.5 GB |
@@ -238,11 +238,12 @@ choices took 69 seconds), and the earlier run took about 18 minutes per slot.
 | `make synth SYN_BUILD=full SYN_TOP=cfec_output_stage` | 12,538 | 17 fakeregfile_128x64 | +1,664.8 / +2,105.5 ps | 0:35 / 0.3 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_regs` | 15,583 | none | +1,673.8 / +2,076.9 ps | 1:29 / 0.4 GB |
 
-The reduced top and the full-size top were run on this 8-core machine with a
-load average near 30, and the full-size units at a load average of 10 to 18,
-except the store, whose last run saw a load average of 35 to 48. Times cover
-synthesis, and the timing steps take a few minutes more (about 14 for the
-reduced top). Slack is taken over register paths, and the paths from
+The reduced top and the first attempt at the full-size top were run on this
+8-core machine with a load average near 30, the second attempt at 3 rising to
+40, and the full-size units at a load average of 10 to 18, except the store,
+whose last run saw a load average of 35 to 48. Times cover synthesis, and the
+timing steps take a few minutes more (about 14 for the reduced top). Slack is
+taken over register paths, and the paths from
 the reset inputs are left out because the resets are unbuffered until
 placement (-3,397.9 / -544.6 ps in the reduced top). Hold slack with ideal
 clocks is -1.9 ps at WC and -11.9 ps at BC in the reduced top.
@@ -279,6 +280,45 @@ buffer the fan-out, and the slow edge it leaves also adds about 0.2 ns inside
 the store. The rest then comes to about 2.0 ns, which leaves roughly 0.4 ns
 for the register and a buffer tree of 300 loads. The path is therefore
 marginal, and it has not been timed after placement (Known issues).
+
+### Full-size top
+
+The full-size top has been started twice with the settings above and has not
+finished. Both runs were stopped by hand, and their steps took these times:
+
+| Step | First attempt | Second attempt |
+|---|---|---|
+| Reading and merging (`1_1_yosys_canonicalize`) | 12:06, 2.4 GB | 2:15, 2.3 GB |
+| Coarse synthesis of the whole hierarchy, then again after the keep decision | 44 minutes, stopped at their end | 2:40 and 2:15 |
+| Fine synthesis up to ABC (techmap, flip-flop mapping and their opt passes) | not reached | 28 minutes, 4.8 GB |
+| ABC, one module at a time | not reached | 88 minutes for all 49 modules |
+| Netlist clean-up and write, then timing | not reached | stopped at the start (`splitnets`) |
+| Load average | near 30 | 3 at the start, 20 to 40 from the techmap on |
+
+What we learned from the two runs:
+
+- No single pass took the first attempt's 44 minutes. The log and the
+  module dump written after coarse synthesis show that both coarse steps had
+  finished, and its reading step ran at 22 percent of a core, so the load
+  explains the time.
+- Nothing runs on the whole flattened design. Every unit stays a module of
+  its own, and the merged top (28.8 MB of RTLIL) is about the sum of the
+  units. The unit runs spent 16 seconds (store) to 2.5 minutes (arbiter) in
+  the same coarse steps.
+- ABC is the long step. It maps the modules one after another in name order,
+  and the unit logs add up to about 52 minutes of it at a load of 10 to 18,
+  16 of them in the arbiter and its budget scans. In the second attempt the
+  merged budget scan module took 14 minutes, and one aligner took 17.
+- The four aligners, four combiners and five engine banks are mapped once per
+  copy. Each takes its index as a parameter and picks its own slice of shared
+  signals, so `syn/dedup_modules.py` finds different bodies. Passing the
+  slices in as ports would let them merge and save about 15 minutes of ABC
+  by the unit logs.
+
+No setting was changed for the second attempt, because neither log shows a
+pass that the unit runs did not also run. The second attempt was stopped at
+2:03:30 because of the time set for it, so the cell counts, memory macros,
+timing and named paths of the full-size top are still missing.
 
 Cells per unit in the reduced top (`make synth SYN_BUILD=reduced
 SYN_TOP=cfec_top`):
@@ -413,7 +453,7 @@ The blocks not yet in the table stand as follows:
 | Blocks held through a software resynchronization | in the model, a resynchronization in clean traffic (`top_qpsk_resync_n128`) lets about six blocks leave unflagged about 330 clocks after their last input symbol. The specification's Latency section exempts them, but target 1 as the requirements state it is missed for them. |
 | Core-count change at full size | each block now carries the core count of the frame it came from, and every core-count case at N = 32 passes, with the per-core correction counters equal to the model's. `top_qpsk_core_count_change_n128`, which differed only in those counters, has not been run to its end since the fix. Its first run stopped at the 900 s limit of `make test` while it rebuilt the full-size model. |
 | ID alarm on a core-count apply before synchronization | the bound on a core ID is the number of cores enabled at the last read-side frame boundary (`top_qpsk_core_count_alarm_n32` keeps a lane with ID 3 enabled through the apply to three cores and raises no alarm). The read side's timer also makes boundaries while it is not synchronized, and an apply then loads in the next clock. If a boundary falls within the 8 clocks before the aligners go back to hunt, a lane that still holds an ID at or above the new count raises `ID_ALARM` for a few clocks. The model checks IDs only at frame decisions and raises none. This was found by reading and has not been run. |
-| Full-size top not synthesized | `make synth SYN_BUILD=full SYN_TOP=cfec_top` was stopped after 57 minutes on a machine with a load average near 30. Reading and merging the design took 12 minutes at 2.4 GB, and the coarse synthesis had run for 44 minutes at 0.5 GB without reaching technology mapping. It has been tried once. The full size was then synthesized unit by unit (Synthesis), every unit of the top on its own, which adds up to about 3.7 million cells with every copy counted. The top's own wiring and the paths between units are not timed at full size. |
+| Full-size top not synthesized | `make synth SYN_BUILD=full SYN_TOP=cfec_top` has been stopped twice on a loaded machine (load average 20 to 40 for most of each run). The first attempt was stopped after 57 minutes at the end of coarse synthesis. The second reached ABC after 36 minutes at a peak of 4.8 GB, mapped all 49 modules in 88 minutes, and was stopped after 2:03:30 in the clean-up that follows, before the netlist was written (Synthesis, Full-size top). The full size was then synthesized unit by unit (Synthesis), every unit of the top on its own, which adds up to about 3.7 million cells with every copy counted. The top's own wiring and the paths between units are not timed at full size. |
 | Reduced top fails setup at WC | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -1,414.9 ps at WC (+736.2 ps at BC) on the path from the arbiter's `pending` flag through the crossbar's flip-tile select, which drives 1,184 flip-state loads through one buffer. It has not been fixed in the RTL, because placement buffering has not been run on it. The named paths (store zero flags, read selects, budget scan, deframer shift, `enh_strobe`) have positive slack at both corners, the least being +175.3 ps at WC on the store read selects, at N = 32 only. |
 | Layout of the reduced build not finished | the engine bank, the aligner and the output stage are laid out clean (Layout). The window slot and the tracker were stopped unfinished, the crossbar and the combiner failed once each and have not been run again with the settings that fixed their failures, and seven blocks have not been run. The synthesized store slot at N = 32 is 21,232 cells, and its layout has not been tried. |
 | Budget scan fails setup at full size | `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` leaves -341.7 ps at WC (+1,115.5 ps at BC) on the loop from the registered late stale sources (`column_committed`) through the budget scan of one bank and the same-slot rule back into `column_committed`. The scan takes about 2.05 ns of it. Before the scan was restructured the worst path had -729.6 ps, from the decode contexts to `commit_budget_before`. The restructured scan keeps the behaviour. The lowest four lanes of a bank are admitted whenever they are eligible, because a decode flips two bits at most and they cannot reach the budget, and their counts come from an adder tree. The other lanes are scanned in groups of four from every start, the used counts pass between groups one-hot, and the flips below each lane are taken from the scan instead of a prefix sum over the admitted lanes. The grants are routed to the banks that they make stale before they are registered. Closing the rest needs the scan split over two clocks, which moves the commit by a clock and must go into the specification's Arbitration and Retirement rules, the model and the RTL together. |
