@@ -290,7 +290,6 @@ module cfec_window
   end
 
   // SLOTS
-  logic [TILES-1:0] flip_tile;
   logic [SLOTS-1:0][COMMIT_BUDGET-1:0] row_flip_valid;
   row_t [SLOTS-1:0][COMMIT_BUDGET-1:0] row_flip_row;
   row_t [SLOTS-1:0][COMMIT_BUDGET-1:0] row_flip_column;
@@ -314,7 +313,6 @@ module cfec_window
         .column_tile       (column_tile[slot]),
         .row_marks         (slot_row_marks[slot]),
         .column_marks      (slot_column_marks[slot]),
-        .flip_tile         (flip_tile),
         .row_flip_valid    (row_flip_valid[slot]),
         .row_flip_row      (row_flip_row[slot]),
         .row_flip_column   (row_flip_column[slot]),
@@ -334,7 +332,6 @@ module cfec_window
   cfec_window_xbar u_xbar (
       .rst_n             (rst_n),
       .flips             (flips),
-      .flip_tile         (flip_tile),
       .row_flip_valid    (row_flip_valid),
       .row_flip_row      (row_flip_row),
       .row_flip_column   (row_flip_column),

@@ -15,7 +15,6 @@ module cfec_window_slot
     output logic [ENGINE_LANES-1:0][N-1:0] row_marks,
     output logic [ENGINE_LANES-1:0][N-1:0] column_marks,
 
-    input logic [        TILES-1:0] flip_tile,
     input logic [COMMIT_BUDGET-1:0] row_flip_valid,
     input row_t [COMMIT_BUDGET-1:0] row_flip_row,
     input row_t [COMMIT_BUDGET-1:0] row_flip_column,
@@ -53,6 +52,31 @@ module cfec_window_slot
           && (column_flip_column[port] & LANE_MASK) == row_t'(lane);
     end
   end
+
+  // FLIP TILE
+  // The tile select reaches every flip row, so each slot decodes its own from
+  // its flip ports. One select shared by all slots drove over a thousand loads
+  // and failed setup. Every flip of a clock has the same tile, and the select is
+  // only used with a flip present.
+  logic [2*COMMIT_BUDGET-1:0] flip_hits;
+  logic [2*COMMIT_BUDGET-1:0][TILES-1:0] flip_tiles;
+  logic [TILES-1:0] flip_tile;
+
+  for (genvar port = 0; port < COMMIT_BUDGET; port++) begin : g_tile_port
+    assign flip_tiles[port] = TILES'(1) << (row_flip_row[port] >> LANE_BITS);
+    assign flip_tiles[COMMIT_BUDGET+port] = TILES'(1) << (column_flip_column[port] >> LANE_BITS);
+  end
+
+  assign flip_hits = {column_flip_valid, row_flip_valid};
+
+  cfec_window_select #(
+      .WIDTH(TILES),
+      .TERMS(2 * COMMIT_BUDGET)
+  ) u_flip_tile (
+      .select(flip_hits),
+      .terms (flip_tiles),
+      .result(flip_tile)
+  );
 
   // TOGGLES BY LANE
   // A row-part flip hits row tile*ENGINE_LANES + lane of the flip tile and a

@@ -6,7 +6,6 @@ module cfec_window_xbar
 
     cfec_flip_if.window flips,
 
-    output logic [TILES-1:0]                    flip_tile,
     output logic [SLOTS-1:0][COMMIT_BUDGET-1:0] row_flip_valid,
     output row_t [SLOTS-1:0][COMMIT_BUDGET-1:0] row_flip_row,
     output row_t [SLOTS-1:0][COMMIT_BUDGET-1:0] row_flip_column,
@@ -25,43 +24,22 @@ module cfec_window_xbar
     output logic [ROWS_PER_WRITE-1:0][             N-1:0]        drain_flips
 );
 
-  localparam int LANE_BITS = $clog2(ENGINE_LANES);
   localparam int LOOKUP_BITS = ENGINE_LANES * N;
   localparam int DRAIN_BITS = ROWS_PER_WRITE * N;
 
   // PORT DECODE
-  // Each flip port is decoded once into a tile and a slot one-hot. The slot
-  // one-hots are held per slot over the ports.
+  // Each flip port is decoded once into a slot one-hot, held per slot over the
+  // ports.
   logic [FLIP_PORTS-1:0] flip_valid;
-  logic [FLIP_PORTS-1:0][TILES-1:0] port_tiles;
   logic [SLOTS-1:0][FLIP_PORTS-1:0] port_slots;
 
   assign flip_valid = rst_n ? flips.valid : '0;
 
   for (genvar port = 0; port < FLIP_PORTS; port++) begin : g_port
-    localparam int PART = (port / COMMIT_BUDGET) % 2;
-
-    row_t entry;
-
-    assign entry = PART == FLIP_ROW_PART ? flips.row[port] : flips.column[port];
-    assign port_tiles[port] = TILES'(1) << (entry >> LANE_BITS);
-
     for (genvar slot = 0; slot < SLOTS; slot++) begin : g_port_slot
       assign port_slots[slot][port] = flip_valid[port] && flips.slot[port] == slot_t'(slot);
     end
   end
-
-  // COMMIT TILE
-  // Every flip of a clock comes from one read slot, so the tile is taken from
-  // the entry coordinate of whichever ports are valid.
-  cfec_window_select #(
-      .WIDTH(TILES),
-      .TERMS(FLIP_PORTS)
-  ) u_flip_tile (
-      .select(flip_valid),
-      .terms (port_tiles),
-      .result(flip_tile)
-  );
 
   // FLIPS BY SLOT
   // A slot is the newer block of at most one bank and the older block of at
