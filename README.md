@@ -206,7 +206,7 @@ choices took 69 seconds), and the earlier run took about 18 minutes per slot.
 
 | Run | Cells | Memory macros | Worst setup slack WC / BC | Time / peak memory |
 |---|---|---|---|---|
-| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` | 509,725 | 6 fakeregfile_128x64 | -1,414.9 / +736.2 ps | 23:36 / 1.5 GB |
+| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` | 507,991 | 6 fakeregfile_128x64 | -34.2 / +1,279.8 ps | 31:00 / 1.5 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_top` | not finished | | | stopped after 57 minutes, before technology mapping (2.4 GB peak) |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_synd_store` | 909,940 (8 slots of 105,564, 1,024 entries of 684) | none | +1,807.5 / +2,149.4 ps; -974.5 / +49.1 ps from the commit port to the zero flags | 8:32 / 2.3 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_window` | 1,519,712 (8 slots of 158,487, crossbar 162,126) | 8 fakeram7_64x256, 16 fakeregfile_64x64 | +1,603.9 / +2,065.5 ps | 8:13 / 4.4 GB |
@@ -224,11 +224,11 @@ choices took 69 seconds), and the earlier run took about 18 minutes per slot.
 
 The reduced top and the full-size top were run on this 8-core machine with a
 load average near 30, and the full-size units at a load average of 10 to 18.
-Times cover synthesis, and the timing steps take a few minutes more (about 14
-for the reduced top). Slack is taken over register paths, and the paths from
+Times cover synthesis, and the timing steps take a few minutes more (3 for the
+reduced top). Slack is taken over register paths, and the paths from
 the reset inputs are left out because the resets are unbuffered until
-placement (-3,397.9 / -544.6 ps in the reduced top). Hold slack with ideal
-clocks is -1.9 ps at WC and -11.9 ps at BC in the reduced top.
+placement (-1,394.9 / +306.1 ps in the reduced top). Hold slack with ideal
+clocks is +37.9 ps at WC and -11.9 ps at BC in the reduced top.
 
 The full-size top did not finish, so the full size was synthesized unit by
 unit from the same config. Each unit is timed with 30 percent of the period
@@ -236,7 +236,7 @@ outside each side of its ports, which is pessimistic for a path that runs
 through the unit from port to port. In the full-size store that path is the
 zero flag, from the arbiter's commit port through the entry update, the
 17-input XOR and the 2,176-input OR to `control.zero` (-974.5 ps at WC). In the
-reduced top the same path has +327.5 ps at WC from register to register, and
+reduced top the same path has +327.3 ps at WC from register to register, and
 at full size it has not been timed from register to register (Known issues).
 
 Cells per unit in the reduced top (`make synth SYN_BUILD=reduced
@@ -244,22 +244,22 @@ SYN_TOP=cfec_top`):
 
 | Unit | Instances | Cells each | Cells |
 |---|---|---|---|
-| `cfec_synd_store` | 1 | 176,053 | 176,053 |
+| `cfec_synd_store` | 1 | 176,052 | 176,052 |
 | `cfec_synd_store_slot` | 8 | 21,232 | 169,856 |
 | `cfec_synd_store_entry` | 256 | 528 | 135,168 |
-| `cfec_window` | 1 | 165,253 | 165,253 |
-| `cfec_window_slot` | 8 | 10,554 | 84,432 |
+| `cfec_window` | 1 | 164,168 | 164,168 |
+| `cfec_window_slot` | 8 | 10,637 | 85,096 |
 | `cfec_ram_1p` (hard decisions, in flops) | 8 | 5,281 | 42,248 |
 | `cfec_window_flip_row` | 256 | 135 | 34,560 |
-| `cfec_window_xbar` | 1 | 19,644 | 19,644 |
-| `cfec_tracker` | 1 | 39,050 | 39,050 |
-| `cfec_engine_bank` | 5 | 7,592 | 37,960 |
-| `cfec_bdd_engine` | 20 | 1,200 | 24,000 |
-| `cfec_commit_arbiter` | 1 | 23,819 | 23,819 |
-| `cfec_aligner` | 4 | 5,491 | 21,965 |
+| `cfec_window_xbar` | 1 | 17,878 | 17,878 |
+| `cfec_tracker` | 1 | 39,391 | 39,391 |
+| `cfec_engine_bank` | 5 | 7,496 | 37,480 |
+| `cfec_bdd_engine` | 20 | 1,176 | 23,520 |
+| `cfec_commit_arbiter` | 1 | 23,515 | 23,515 |
+| `cfec_aligner` | 4 | 5,422 | 21,690 |
 | `cfec_regs` | 1 | 15,279 | 15,279 |
 | `cfec_combiner` | 4 | 2,652 | 10,608 |
-| `cfec_deskew` | 1 | 10,183 | 10,183 |
+| `cfec_deskew` | 1 | 10,268 | 10,268 |
 | `cfec_deframer` | 1 | 5,124 | 5,124 |
 | `cfec_interleaver` | 1 | 2,541 | 2,541 |
 | `cfec_sched` | 1 | 908 | 908 |
@@ -278,21 +278,27 @@ because the unbuffered reset would hide them.
 
 | Path | Endpoints | Slack WC / BC | Worst start |
 |---|---|---|---|
-| Store zero flags into the bank clock gates | gate enables of the five banks | +327.5 / +1,451.7 ps | the arbiter's `commit_base` |
-| Store zero flags into the scheduler | `gated` | +470.9 / +1,516.7 ps | the arbiter's `commit_base` |
-| Store read selects | `read_syndromes` | +175.3 / +1,375.4 ps | the arbiter's `commit_base` |
+| Store zero flags into the bank clock gates | gate enables of the five banks | +327.3 / +1,452.9 ps | the arbiter's `commit_base` |
+| Store zero flags into the scheduler | `gated` | +470.7 / +1,517.9 ps | the arbiter's `commit_base` |
+| Store read selects | `read_syndromes` | +175.1 / +1,376.5 ps | the arbiter's `commit_base` |
 | Arbiter budget scan | `committed` | +2,033.7 / +2,259.8 ps | the arbiter's `selecting` |
 | Deframer payload shift | `packed_bits` | +1,716.1 / +2,092.8 ps | the window's drain group |
-| `enh_strobe` to the quantizer set loads | tracker thresholds | +1,307.7 / +1,514.7 ps | `enh_strobe` |
+| `enh_strobe` to the quantizer set loads | tracker thresholds | +1,304.6 / +1,513.0 ps | `enh_strobe` |
 
-The path report took about 19 minutes on the loaded machine.
+The path report took about 15 minutes on the loaded machine.
 
-The worst register path runs from the arbiter's `pending` flag through the
-commit ports and the crossbar's flip-tile select into the flip states of
-every window slot. The select drives 1,184 loads through one buffer, and
-that buffer and the next take 2.8 ns of the 3.86 ns. The rest of the path
-takes about 1.1 ns, so it is expected to close once placement builds a
-buffer tree, which has not been checked.
+The worst register path at WC (-34.2 ps) starts at the arbiter's
+`commit_base`, runs through the store's zero flags and the scheduler's gating,
+and ends at the `touched` flags of the store entries. It is not one of the
+named paths above and has not been reworked.
+
+The path from the arbiter's `pending` flag into the window flip states used
+to be the worst (-1,414.9 ps at WC), because one flip-tile select in the
+crossbar drove the 1,184 flip-state loads of all eight slots. Each window slot
+now decodes the tile from its own flip ports, so one gate drives the 148 loads
+of one slot. The flip states take the same value at every clock as before. The path
+has +568.4 ps at WC and +1,557.7 ps at BC, read with `report_checks` from
+`pending` to the flip states on the netlist of the same run.
 
 ## Layout
 
@@ -307,14 +313,14 @@ names the blocks.
 | Unit | Copies | Cells in the reduced top | Laid out as |
 |---|---|---|---|
 | LLR combiner | 4 | 2,652 each | `cfec_combiner`, whole |
-| Channel-quality tracker | 1 | 39,050 | `cfec_tracker`, whole |
-| Frame aligner | 4 | 5,491 each | `cfec_aligner`, whole |
-| Deskew | 1 | 10,183 and 4 register-file macros | `cfec_deskew`, whole |
+| Channel-quality tracker | 1 | 39,391 | `cfec_tracker`, whole |
+| Frame aligner | 4 | 5,422 each | `cfec_aligner`, whole |
+| Deskew | 1 | 10,268 and 4 register-file macros | `cfec_deskew`, whole |
 | Interleaver | 1 | 2,541 | `cfec_interleaver`, whole |
-| Window memory | 1 | 165,253 | `cfec_window_slot` (8 copies of 10,554) and `cfec_window_xbar` (19,644). The other 61,177 cells are not laid out (Known issues). |
-| Syndrome store | 1 | 176,053 | `cfec_synd_store_slot` (8 copies of 21,232). The other 6,197 cells are not laid out (Known issues). |
-| Engine bank | 5 | 7,592 each | `cfec_engine_bank`, whole |
-| Commit arbiter | 1 | 23,819 | `cfec_commit_arbiter`, whole |
+| Window memory | 1 | 164,168 | `cfec_window_slot` (8 copies of 10,637) and `cfec_window_xbar` (17,878). The other 61,194 cells are not laid out (Known issues). |
+| Syndrome store | 1 | 176,052 | `cfec_synd_store_slot` (8 copies of 21,232). The other 6,196 cells are not laid out (Known issues). |
+| Engine bank | 5 | 7,496 each | `cfec_engine_bank`, whole |
+| Commit arbiter | 1 | 23,515 | `cfec_commit_arbiter`, whole |
 | Scheduler | 1 | 908 | `cfec_sched`, whole |
 | Deframer | 1 | 5,124 | `cfec_deframer`, whole |
 | Output stage | 1 | 995 and 2 register-file macros | `cfec_output_stage`, whole |
@@ -373,11 +379,11 @@ The blocks not yet in the table stand as follows:
 | Blocks held through a software resynchronization | in the model, a resynchronization in clean traffic (`top_qpsk_resync_n128`) lets about six blocks leave unflagged about 330 clocks after their last input symbol. The specification's Latency section exempts them, but target 1 as the requirements state it is missed for them. |
 | ID alarm right after a core-count apply | the RTL checks the core IDs every clock and the model only at frame decisions. Going to three cores while the port that carries ID 3 stays enabled should raise no alarm, but from the code the RTL will alarm for about 8 clocks. This was found by reading and has not been run. |
 | Full-size top not synthesized | `make synth SYN_BUILD=full SYN_TOP=cfec_top` was stopped after 57 minutes on a machine with a load average near 30. Reading and merging the design took 12 minutes at 2.4 GB, and the coarse synthesis had run for 44 minutes at 0.5 GB without reaching technology mapping. It has been tried once. The full size was then synthesized unit by unit (Synthesis), every unit of the top on its own, which adds up to about 3.7 million cells with every copy counted. The top's own wiring and the paths between units are not timed at full size. |
-| Reduced top fails setup at WC | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -1,414.9 ps at WC (+736.2 ps at BC) on the path from the arbiter's `pending` flag through the crossbar's flip-tile select, which drives 1,184 flip-state loads through one buffer. It has not been fixed in the RTL, because placement buffering has not been run on it. The named paths (store zero flags, read selects, budget scan, deframer shift, `enh_strobe`) have positive slack at both corners, the least being +175.3 ps at WC on the store read selects, at N = 32 only. |
+| Reduced top fails setup at WC | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -34.2 ps at WC (+1,279.8 ps at BC) on the path from the arbiter's `commit_base` through the store's zero flags and the scheduler's gating into the `touched` flags of the store entries. That path runs through the syndrome store and the scheduler and has not been reworked. The flip-tile path that failed before has +568.4 ps at WC. The named paths (store zero flags, read selects, budget scan, deframer shift, `enh_strobe`) have positive slack at both corners, the least being +175.1 ps at WC on the store read selects, at N = 32 only. |
 | Layout of the reduced build not finished | the engine bank, the aligner and the output stage are laid out clean (Layout). The window slot and the tracker were stopped unfinished, the crossbar and the combiner failed once each and have not been run again with the settings that fixed their failures, and seven blocks have not been run. The synthesized store slot at N = 32 is 21,232 cells, and its layout has not been tried. |
 | Budget scan fails setup at full size | `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` leaves -729.6 ps at WC (+933.6 ps at BC) from the arbiter's decode contexts to `commit_budget_before`, the budget scan over the 16 lanes of a bank. At N = 32 the same scan has +2,033.7 ps. It has not been fixed. Splitting the scan over two clocks moves the commit by a clock, which the specification's Arbitration and Retirement rules, the model and the RTL must take together. |
 | Zero-flag path at full size | the full-size store, synthesized on its own, has -974.5 ps at WC from the commit port to `control.zero` with 30 percent of the period outside each side. The path has not been timed from the arbiter's register to the scheduler and the bank clock gates at full size, because the full-size top did not finish. If it fails there, the zero test needs a register stage, which moves the retirement check by a clock and must go into the specification's Retirement rules, the model and the RTL together. |
-| Window and store remainders not laid out | the window's own logic (61,177 cells) and the store's own logic (6,197 cells) sit in the window and store modules beside their slots, so no block of `PNR_TOPS` holds them. In the window they are mostly the hard-decision banks and the hold buffer, which at N = 32 are flop arrays of about 53,000 cells behind the RAM wrappers, and in the store the fill contributions, the store decode and the bank read selects. They need modules of their own, each under 40,000 cells, to be laid out. |
+| Window and store remainders not laid out | the window's own logic (61,194 cells) and the store's own logic (6,196 cells) sit in the window and store modules beside their slots, so no block of `PNR_TOPS` holds them. In the window they are mostly the hard-decision banks and the hold buffer, which at N = 32 are flop arrays of about 53,000 cells behind the RAM wrappers, and in the store the fill contributions, the store decode and the bank read selects. They need modules of their own, each under 40,000 cells, to be laid out. |
 | Port budgets between units | every block is timed with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The window crossbar is combinational between the commit arbiter's flip ports and the slots' flip rows, so a path through the three is timed only at the top (see the setup row above). The minimum input delay of 250 ps is one figure for a clock insertion delay that is about 110 ps at BC, and the outputs keep a minimum delay of -10 ps. |
 | Gate-level top test not finished | `make gate` builds the top-level testbench on the reduced top netlist (189,384 cells in 39 distinct modules) at `-O0`. Verilator alone ran for 48 minutes of wall time at a load average near 50 and was stopped at 8 GB before it wrote the model. The same flow with the RTL in place of the netlist passes `qpsk_noisy_n32`. The reset check from X on the top netlist was run before the output register's flags were reset and failed on tlast and tuser; it has not been run on a new top netlist since, while the output stage netlist now passes it. `make gate` is not part of CI. |
 | Flip order proof bounded | `make formal` proves no double flip only to depth 17, which covers decodes read up to 3 slots apart. A k-induction gave no answer in six minutes. Reads 8 slots apart, where the next iteration clears the touched flag of the other parity, are checked in simulation only (Formal proofs, No bit flipped twice). |
