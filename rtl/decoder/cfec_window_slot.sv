@@ -54,10 +54,9 @@ module cfec_window_slot
   end
 
   // FLIP TILE
-  // The tile select reaches every flip row, so each slot decodes its own from
-  // its flip ports. One select shared by all slots drove over a thousand loads
-  // and failed setup. Every flip of a clock has the same tile, and the select is
-  // only used with a flip present.
+  // Each slot decodes its own tile from its flip ports, which keeps the select's
+  // fan-out to the rows of one slot. The tile matters only with a flip present,
+  // and every flip of a clock has the same tile.
   logic [2*COMMIT_BUDGET-1:0] flip_hits;
   logic [2*COMMIT_BUDGET-1:0][TILES-1:0] flip_tiles;
   logic [TILES-1:0] flip_tile;
