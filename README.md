@@ -222,15 +222,9 @@ choices took 69 seconds), and the earlier run took about 18 minutes per slot.
 
 | Run | Cells | Memory macros | Worst setup slack WC / BC | Time / peak memory |
 |---|---|---|---|---|
-<<<<<<< HEAD
-| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` | 509,725 | 6 fakeregfile_128x64 | -1,414.9 / +736.2 ps | 23:36 / 1.5 GB |
+| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` | 507,991 | 6 fakeregfile_128x64 | -34.2 / +1,279.8 ps | 31:00 / 1.5 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_top` | not finished | | | second attempt stopped after 2:03:30 just after ABC, before the netlist was written (4.8 GB peak), first attempt after 57 minutes before technology mapping (2.4 GB peak) |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_synd_store` | 931,933 (8 slots of 108,270, 1,024 entries of 684) | none | +1,816.6 / +2,155.7 ps; -243.5 / +390.0 ps from the commit port to the zero flags | 43:45 / 2.4 GB |
-=======
-| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` | 507,991 | 6 fakeregfile_128x64 | -34.2 / +1,279.8 ps | 31:00 / 1.5 GB |
-| `make synth SYN_BUILD=full SYN_TOP=cfec_top` | not finished | | | stopped after 57 minutes, before technology mapping (2.4 GB peak) |
-| `make synth SYN_BUILD=full SYN_TOP=cfec_synd_store` | 909,940 (8 slots of 105,564, 1,024 entries of 684) | none | +1,807.5 / +2,149.4 ps; -974.5 / +49.1 ps from the commit port to the zero flags | 8:32 / 2.3 GB |
->>>>>>> xbar
 | `make synth SYN_BUILD=full SYN_TOP=cfec_window` | 1,519,712 (8 slots of 158,487, crossbar 162,126) | 8 fakeram7_64x256, 16 fakeregfile_64x64 | +1,603.9 / +2,065.5 ps | 8:13 / 4.4 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_engine_bank` (one of 5) | 76,066 (16 engines of 3,283) | none | +1,828.6 / +2,155.8 ps | 4:28 / 0.5 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` | 344,989 (5 budget scans of 42,698) | none | -341.7 / +1,115.5 ps | 1:28:26 / 1.3 GB |
@@ -244,19 +238,12 @@ choices took 69 seconds), and the earlier run took about 18 minutes per slot.
 | `make synth SYN_BUILD=full SYN_TOP=cfec_output_stage` | 12,538 | 17 fakeregfile_128x64 | +1,664.8 / +2,105.5 ps | 0:35 / 0.3 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_regs` | 15,583 | none | +1,673.8 / +2,076.9 ps | 1:29 / 0.4 GB |
 
-<<<<<<< HEAD
 The reduced top and the first attempt at the full-size top were run on this
 8-core machine with a load average near 30, the second attempt at 3 rising to
 40, and the full-size units at a load average of 10 to 18, except the store,
 whose last run saw a load average of 35 to 48. Times cover synthesis, and the
-timing steps take a few minutes more (about 14 for the reduced top). Slack is
+timing steps take a few minutes more (3 to 14 for the reduced top). Slack is
 taken over register paths, and the paths from
-=======
-The reduced top and the full-size top were run on this 8-core machine with a
-load average near 30, and the full-size units at a load average of 10 to 18.
-Times cover synthesis, and the timing steps take a few minutes more (3 for the
-reduced top). Slack is taken over register paths, and the paths from
->>>>>>> xbar
 the reset inputs are left out because the resets are unbuffered until
 placement (-1,394.9 / +306.1 ps in the reduced top). Hold slack with ideal
 clocks is +37.9 ps at WC and -11.9 ps at BC in the reduced top.
@@ -265,7 +252,6 @@ The full-size top did not finish, so the full size was synthesized unit by
 unit from the same config. Each unit is timed with 30 percent of the period
 outside each side of its ports, which is pessimistic for a path that runs
 through the unit from port to port. In the full-size store that path is the
-<<<<<<< HEAD
 zero flag, from the arbiter's commit port through the port select, the entry
 update, the 17-input XOR and the 2,176-input OR to `control.zero`.
 
@@ -333,12 +319,6 @@ No setting was changed for the second attempt, because neither log shows a
 pass that the unit runs did not also run. The second attempt was stopped at
 2:03:30 because of the time set for it, so the cell counts, memory macros,
 timing and named paths of the full-size top are still missing.
-=======
-zero flag, from the arbiter's commit port through the entry update, the
-17-input XOR and the 2,176-input OR to `control.zero` (-974.5 ps at WC). In the
-reduced top the same path has +327.3 ps at WC from register to register, and
-at full size it has not been timed from register to register (Known issues).
->>>>>>> xbar
 
 Cells per unit in the reduced top (`make synth SYN_BUILD=reduced
 SYN_TOP=cfec_top`):
@@ -477,24 +457,14 @@ The blocks not yet in the table stand as follows:
 | Item | Reason |
 |---|---|
 | Blocks held through a software resynchronization | in the model, a resynchronization in clean traffic (`top_qpsk_resync_n128`) lets about six blocks leave unflagged about 330 clocks after their last input symbol. The specification's Latency section exempts them, but target 1 as the requirements state it is missed for them. |
-<<<<<<< HEAD
 | Core-count change at full size | each block now carries the core count of the frame it came from, and every core-count case at N = 32 passes, with the per-core correction counters equal to the model's. `top_qpsk_core_count_change_n128`, which differed only in those counters, has not been run to its end since the fix. Its first run stopped at the 900 s limit of `make test` while it rebuilt the full-size model. |
 | ID alarm on a core-count apply before synchronization | the bound on a core ID is the number of cores enabled at the last read-side frame boundary (`top_qpsk_core_count_alarm_n32` keeps a lane with ID 3 enabled through the apply to three cores and raises no alarm). The read side's timer also makes boundaries while it is not synchronized, and an apply then loads in the next clock. If a boundary falls within the 8 clocks before the aligners go back to hunt, a lane that still holds an ID at or above the new count raises `ID_ALARM` for a few clocks. The model checks IDs only at frame decisions and raises none. This was found by reading and has not been run. |
 | Full-size top not synthesized | `make synth SYN_BUILD=full SYN_TOP=cfec_top` has been stopped twice on a loaded machine (load average 20 to 40 for most of each run). The first attempt was stopped after 57 minutes at the end of coarse synthesis. The second reached ABC after 36 minutes at a peak of 4.8 GB, mapped all 49 modules in 88 minutes, and was stopped after 2:03:30 in the clean-up that follows, before the netlist was written (Synthesis, Full-size top). The full size was then synthesized unit by unit (Synthesis), every unit of the top on its own, which adds up to about 3.7 million cells with every copy counted. The top's own wiring and the paths between units are not timed at full size. |
-| Reduced top fails setup at WC | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -1,414.9 ps at WC (+736.2 ps at BC) on the path from the arbiter's `pending` flag through the crossbar's flip-tile select, which drives 1,184 flip-state loads through one buffer. It has not been fixed in the RTL, because placement buffering has not been run on it. The named paths (store zero flags, read selects, budget scan, deframer shift, `enh_strobe`) have positive slack at both corners, the least being +175.3 ps at WC on the store read selects, at N = 32 only. |
+| Reduced top fails setup at WC | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -34.2 ps at WC (+1,279.8 ps at BC) on the path from the arbiter's `commit_base` through the store's zero flags and the scheduler's gating into the `touched` flags of the store entries. That path runs through the syndrome store and the scheduler and has not been reworked. The flip-tile path that failed before has +568.4 ps at WC. The named paths (store zero flags, read selects, budget scan, deframer shift, `enh_strobe`) have positive slack at both corners, the least being +175.1 ps at WC on the store read selects, at N = 32 only. |
 | Layout of the reduced build not finished | the engine bank, the aligner and the output stage are laid out clean (Layout). The window slot and the tracker were stopped unfinished, the crossbar and the combiner failed once each and have not been run again with the settings that fixed their failures, and seven blocks have not been run. The synthesized store slot at N = 32 is 21,232 cells, and its layout has not been tried. |
 | Budget scan fails setup at full size | `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` leaves -341.7 ps at WC (+1,115.5 ps at BC) on the loop from the registered late stale sources (`column_committed`) through the budget scan of one bank and the same-slot rule back into `column_committed`. The scan takes about 2.05 ns of it. Before the scan was restructured the worst path had -729.6 ps, from the decode contexts to `commit_budget_before`. The restructured scan keeps the behaviour. The lowest four lanes of a bank are admitted whenever they are eligible, because a decode flips two bits at most and they cannot reach the budget, and their counts come from an adder tree. The other lanes are scanned in groups of four from every start, the used counts pass between groups one-hot, and the flips below each lane are taken from the scan instead of a prefix sum over the admitted lanes. The grants are routed to the banks that they make stale before they are registered. Closing the rest needs the scan split over two clocks, which moves the commit by a clock and must go into the specification's Arbitration and Retirement rules, the model and the RTL together. |
 | Zero-flag path at full size | from register to register at full size, the path from the arbiter's `commit_base` through the store's zero flag, the scheduler's gating and `bank_read` into the store's touched flags has -1,164.4 ps at WC (+742.5 ps at BC) after synthesis (Synthesis). The store alone has -243.5 ps at WC from the commit port to `control.zero`, after the port select and the crossing fan-out were restructured (from -974.5 ps). Most of the miss is the unbuffered fan-out of `commit_base`, which placement buffers, and without it about 0.4 ns is left for that buffer tree. Placement has not been run on this path. If it still fails, the zero test needs a register stage, which moves the retirement check, the gating decision and the early end by a clock and must go into the specification's Retirement rules and Schedule, the model and the RTL together. That change has not been made. |
-| Window and store remainders not laid out | the window's own logic (61,177 cells) and the store's own logic (6,197 cells) sit in the window and store modules beside their slots, so no block of `PNR_TOPS` holds them. In the window they are mostly the hard-decision banks and the hold buffer, which at N = 32 are flop arrays of about 53,000 cells behind the RAM wrappers, and in the store the fill contributions, the store decode and the bank read selects. They need modules of their own, each under 40,000 cells, to be laid out. |
-=======
-| ID alarm right after a core-count apply | the RTL checks the core IDs every clock and the model only at frame decisions. Going to three cores while the port that carries ID 3 stays enabled should raise no alarm, but from the code the RTL will alarm for about 8 clocks. This was found by reading and has not been run. |
-| Full-size top not synthesized | `make synth SYN_BUILD=full SYN_TOP=cfec_top` was stopped after 57 minutes on a machine with a load average near 30. Reading and merging the design took 12 minutes at 2.4 GB, and the coarse synthesis had run for 44 minutes at 0.5 GB without reaching technology mapping. It has been tried once. The full size was then synthesized unit by unit (Synthesis), every unit of the top on its own, which adds up to about 3.7 million cells with every copy counted. The top's own wiring and the paths between units are not timed at full size. |
-| Reduced top fails setup at WC | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -34.2 ps at WC (+1,279.8 ps at BC) on the path from the arbiter's `commit_base` through the store's zero flags and the scheduler's gating into the `touched` flags of the store entries. That path runs through the syndrome store and the scheduler and has not been reworked. The flip-tile path that failed before has +568.4 ps at WC. The named paths (store zero flags, read selects, budget scan, deframer shift, `enh_strobe`) have positive slack at both corners, the least being +175.1 ps at WC on the store read selects, at N = 32 only. |
-| Layout of the reduced build not finished | the engine bank, the aligner and the output stage are laid out clean (Layout). The window slot and the tracker were stopped unfinished, the crossbar and the combiner failed once each and have not been run again with the settings that fixed their failures, and seven blocks have not been run. The synthesized store slot at N = 32 is 21,232 cells, and its layout has not been tried. |
-| Budget scan fails setup at full size | `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` leaves -729.6 ps at WC (+933.6 ps at BC) from the arbiter's decode contexts to `commit_budget_before`, the budget scan over the 16 lanes of a bank. At N = 32 the same scan has +2,033.7 ps. It has not been fixed. Splitting the scan over two clocks moves the commit by a clock, which the specification's Arbitration and Retirement rules, the model and the RTL must take together. |
-| Zero-flag path at full size | the full-size store, synthesized on its own, has -974.5 ps at WC from the commit port to `control.zero` with 30 percent of the period outside each side. The path has not been timed from the arbiter's register to the scheduler and the bank clock gates at full size, because the full-size top did not finish. If it fails there, the zero test needs a register stage, which moves the retirement check by a clock and must go into the specification's Retirement rules, the model and the RTL together. |
 | Window and store remainders not laid out | the window's own logic (61,194 cells) and the store's own logic (6,196 cells) sit in the window and store modules beside their slots, so no block of `PNR_TOPS` holds them. In the window they are mostly the hard-decision banks and the hold buffer, which at N = 32 are flop arrays of about 53,000 cells behind the RAM wrappers, and in the store the fill contributions, the store decode and the bank read selects. They need modules of their own, each under 40,000 cells, to be laid out. |
->>>>>>> xbar
 | Port budgets between units | every block is timed with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The window crossbar is combinational between the commit arbiter's flip ports and the slots' flip rows, so a path through the three is timed only at the top (see the setup row above). The minimum input delay of 250 ps is one figure for a clock insertion delay that is about 110 ps at BC, and the outputs keep a minimum delay of -10 ps. |
 | Flip order proof bounded | `make formal` proves no double flip only to depth 17, which covers decodes read up to 3 slots apart. A k-induction gave no answer in six minutes. Reads 8 slots apart, where the next iteration clears the touched flag of the other parity, are checked in simulation only (Formal proofs, No bit flipped twice). |
 | CI time | `.ci/run` took 46 minutes 39 seconds on a clean clone on this 8-core machine with layouts and syntheses beside it, against an aim of 30 minutes. It has not been run whole on two cores. Its 9,956 CPU seconds put a two-core run at 83 minutes or more, against an aim of well under 100 and the 120 minutes after which a CI run does not land. Verilator's hierarchical blocks were tried for the window slot, store slot and engine (the engine bank is refused because of its modport ports) and cut the N = 32 decoder's C++ from 42 to 23 MB, but they are not used, because their builds warn and report a false combinational loop and no test has run on them. |
