@@ -475,7 +475,12 @@ The blocks not yet in the table stand as follows:
 | Threshold lag on a factor step | the factor strobed with a group sets the thresholds of the next group (Channel-quality tracker), so a step in the enhancement factor is quantized one group late, and two groups late after a group shorter than 8 valid clocks. At σ² = 1,024 a doubling of the factor marks wrong bits reliable at about 3e-5 for that group. Groups shorter than 16 valid clocks also bias E low, and repeated groups of fewer than 8 valid clocks never leave the reset set. Design review row R16. |
 | Fault state skipped after a short group | with `FAULT_EXIT` of 1, a core that is bad in one group only, followed by a group of fewer than 8 valid clocks, is never erased, because the kept set skips the fault state of that group. |
 | Front-end depth | the specification's 7-clock depth from the sample ports to the deskew read side, which places an apply in the sample stream, was taken from the design when the mode-change cases were brought to agree. |
-| Skew overflow rule | the model counts an overflow only when a lane's lead falls outside 1 to READ_MARGIN plus the limit, while the specification speaks of the spread of locked lanes. In the model, a port at the limit that repeats 128 symbols (a spread of 34 clocks against 32) is served without an overflow or a resynchronization. The RTL has not been run on this case, and the specification's rule is ambiguous for it. |
+| Skew overflow rule | the specification speaks of the spread of locked lanes, while the design and the model count an overflow only when a lane's lead falls outside 1 to READ_MARGIN plus the limit. A port at the limit that repeats 128 symbols (a spread of 34 clocks against 32) is served without an overflow or a resynchronization by both (`top_qpsk_slip_repeat_n32` passes), and a port eight clocks past the limit counts one overflow in both (`top_qpsk_skew_overflow_n32`). The specification's rule is still ambiguous for the first case. |
 | Core ID at 16QAM near the threshold | with the default `ID_PERSIST` of 3, lane 0 never had its core ID accepted over 13 frames at 15 dB in the model, so `top_qam16_noisy_n128` sets `id_persist 1`. |
 | Reliability marks at LLR 16 | `make sweep` puts the double-precision threshold with marks at LLR 12 about 0.05 dB lower (7.634 against 7.682 dB). The mark level follows the quantizer thresholds 4, 8 and 16, chosen so that a wrong bit is almost never marked. |
 | Sweep at P = 4 | the target-2 line of `make sweep` compares the quantized and double-precision decoders at P = 4, while the RTL's commit budget is 8. The sweep has no double-precision run at P = 8. Its quantized threshold at P = 8 is 7.603 dB, and the top-level figures of targets 1 and 3 are taken at P = 8. |
+| Frame at an apply boundary with skewed or idle clocks | when the modulation or core count changes while a port lags by a part of a clock (`top_qpsk_mode_change_offset_n32`, 122 DP symbols), or while one clock in ten is idle (`top_qpsk_mode_change_gaps_n32`), the frame read at the apply boundary differs from the model in 1 to 16 bits, and so do the correction counters. The seeded scenarios `top_mix1_n32`, `top_mix2_n32`, `top_mix3_n32` and `top_mix6_n32` fail the same way. The beats that differ are wrong in the model too and their frame is flagged uncorrectable by both, so no unflagged beat differs. The specification does not say whether a data clock whose symbols entered partly before and partly after the load is written or substituted, nor whether the 7-clock front-end depth counts idle clocks, so it is not yet decided whether the design or the model is to change. With whole-clock skews and no idle clocks the same change passes (`top_qpsk_mode_change_skew_n32`). |
+| `presetn` in the clocks after an apply loads | with `presetn` falling in the 7 clocks after the load of an apply that changes the core count (`top_qpsk_presetn_at_load_n32`), the frame read next differs from the model in up to 16 bits. `presetn` one clock earlier or later, during a pending apply and after the load pass. The specification does not say which set governs the samples that entered between the load and `presetn`, or whether a core-count change made by `presetn` sends the aligners to hunt. |
+| Equal erased frames in the scoreboard | after an output truncation the scoreboard pairs the design's frames with the model's by whole frames in stream order. Inside a run of identical erased frames a lost or duplicated frame cannot be seen in the data, and only the comparison of `OUT_TRUNCATIONS` and `OUT_DROPPED_BEATS` at the end of a case catches it. After `rst_n` the first frame whose first beat matches is still taken. |
+| Proof times under load | `flip_order` took 137 to 177 s in CI but reached its 1,800 s limit undecided at depth 16 on this machine at a load average of 40, and after the store's commit path was restructured the `store3` task needs 336 CPU seconds against 98 before. A loaded machine can therefore leave a proof undecided, which fails `make formal`. |
+| Full-size arbiter only in a unit case | the N = 32 cases never reach the budget scan, because every lane of a bank is one of the four that are always admitted. CI checks the grouped scan with `arbiter_budget` (the full-size scan against a lane-by-lane reference on 50,000 random vectors) and through the full-size decoder and top-level cases. The full-size arbiter testbench (`dv/unit/arbiter/arbiter.mk` at N = 128) takes about 40 minutes to build and is run by hand only. It passed after the scan was restructured. |
