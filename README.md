@@ -460,7 +460,7 @@ The blocks not yet in the table stand as follows:
 | Core-count change at full size | each block now carries the core count of the frame it came from, and every core-count case at N = 32 passes, with the per-core correction counters equal to the model's. `top_qpsk_core_count_change_n128`, which differed only in those counters, has not been run to its end since the fix. Its first run stopped at the 900 s limit of `make test` while it rebuilt the full-size model. |
 | ID alarm on a core-count apply before synchronization | the bound on a core ID is the number of cores enabled at the last read-side frame boundary (`top_qpsk_core_count_alarm_n32` keeps a lane with ID 3 enabled through the apply to three cores and raises no alarm). The read side's timer also makes boundaries while it is not synchronized, and an apply then loads in the next clock. If a boundary falls within the 8 clocks before the aligners go back to hunt, a lane that still holds an ID at or above the new count raises `ID_ALARM` for a few clocks. The model checks IDs only at frame decisions and raises none. This was found by reading and has not been run. |
 | Full-size top not synthesized | `make synth SYN_BUILD=full SYN_TOP=cfec_top` has been stopped twice on a loaded machine (load average 20 to 40 for most of each run). The first attempt was stopped after 57 minutes at the end of coarse synthesis. The second reached ABC after 36 minutes at a peak of 4.8 GB, mapped all 49 modules in 88 minutes, and was stopped after 2:03:30 in the clean-up that follows, before the netlist was written (Synthesis, Full-size top). The full size was then synthesized unit by unit (Synthesis), every unit of the top on its own, which adds up to about 3.7 million cells with every copy counted. The top's own wiring and the paths between units are not timed at full size. |
-| Reduced top fails setup at WC | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -34.2 ps at WC (+1,279.8 ps at BC) on the path from the arbiter's `commit_base` through the store's zero flags and the scheduler's gating into the `touched` flags of the store entries. That path runs through the syndrome store and the scheduler and has not been reworked. The flip-tile path that failed before has +568.4 ps at WC. The named paths (store zero flags, read selects, budget scan, deframer shift, `enh_strobe`) have positive slack at both corners, the least being +175.1 ps at WC on the store read selects, at N = 32 only. |
+| Reduced top fails setup at WC | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -34.2 ps at WC (+1,279.8 ps at BC) on the path from the arbiter's `commit_base` through the store's zero flags and the scheduler's gating into the `touched` flags of the store entries. It is the path that fails at full size (Zero-flag path at full size). That run was made before the store's port select and tile gating were restructured, and the reduced top has not been synthesized since. The flip-tile path that failed before has +568.4 ps at WC. The named paths (store zero flags, read selects, budget scan, deframer shift, `enh_strobe`) have positive slack at both corners, the least being +175.1 ps at WC on the store read selects, at N = 32 only. |
 | Layout of the reduced build not finished | the engine bank, the aligner and the output stage are laid out clean (Layout). The window slot and the tracker were stopped unfinished, the crossbar and the combiner failed once each and have not been run again with the settings that fixed their failures, and seven blocks have not been run. The synthesized store slot at N = 32 is 21,232 cells, and its layout has not been tried. |
 | Budget scan fails setup at full size | `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` leaves -341.7 ps at WC (+1,115.5 ps at BC) on the loop from the registered late stale sources (`column_committed`) through the budget scan of one bank and the same-slot rule back into `column_committed`. The scan takes about 2.05 ns of it. Before the scan was restructured the worst path had -729.6 ps, from the decode contexts to `commit_budget_before`. The restructured scan keeps the behaviour. The lowest four lanes of a bank are admitted whenever they are eligible, because a decode flips two bits at most and they cannot reach the budget, and their counts come from an adder tree. The other lanes are scanned in groups of four from every start, the used counts pass between groups one-hot, and the flips below each lane are taken from the scan instead of a prefix sum over the admitted lanes. The grants are routed to the banks that they make stale before they are registered. Closing the rest needs the scan split over two clocks, which moves the commit by a clock and must go into the specification's Arbitration and Retirement rules, the model and the RTL together. |
 | Zero-flag path at full size | from register to register at full size, the path from the arbiter's `commit_base` through the store's zero flag, the scheduler's gating and `bank_read` into the store's touched flags has -1,164.4 ps at WC (+742.5 ps at BC) after synthesis (Synthesis). The store alone has -243.5 ps at WC from the commit port to `control.zero`, after the port select and the crossing fan-out were restructured (from -974.5 ps). Most of the miss is the unbuffered fan-out of `commit_base`, which placement buffers, and without it about 0.4 ns is left for that buffer tree. Placement has not been run on this path. If it still fails, the zero test needs a register stage, which moves the retirement check, the gating decision and the early end by a clock and must go into the specification's Retirement rules and Schedule, the model and the RTL together. That change has not been made. |
