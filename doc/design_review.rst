@@ -114,8 +114,9 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
      - Apply and resynchronization take effect only at read-side frame
        boundaries, the read side never stops inside a frame, and the
        frame-start mark is carried through the window to the deframer.
-     - ``top_qpsk_mode_change_n32``
-     - fails on frame 14, known issue
+     - ``top_qpsk_mode_change_n32``, ``top_qpsk_mode_change_n128``
+     - passes; a boundary frame with ports skewed by part of a clock or with
+       idle clocks still differs from the model (known issue)
    * - R12
      - The three-core map with the row counted within the block asks 1,032
        segments of one tributary per frame and 1,020 of another.
