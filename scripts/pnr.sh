@@ -9,6 +9,7 @@ build=reduced
 # BLOCKS
 # The reduced top is far past 40,000 cells, so it is laid out unit by unit.
 # Each unit that repeats is laid out once.
+# PNR_THREADS caps the threads of each layout when several share the machine.
 tops=("$@")
 if ((${#tops[@]} == 0)); then
   read -r -a tops <<<"${PNR_TOPS:?no block given}"
@@ -26,7 +27,8 @@ for top in "${tops[@]}"; do
   mkdir -p "$work"
   cd "$work"
   flow=(make --no-print-directory -f "$flow_home/Makefile" FLOW_HOME="$flow_home"
-    DESIGN_CONFIG="$root/syn/config.mk" SYN_BUILD="$build" SYN_TOP="$top")
+    DESIGN_CONFIG="$root/syn/config.mk" SYN_BUILD="$build" SYN_TOP="$top"
+    ${PNR_THREADS:+NUM_CORES=$PNR_THREADS})
 
   # FLOW
   # A failed run is reported and the next block goes on.

@@ -39,6 +39,19 @@ export SYNTH_KEEP_MODULES = $(if $(filter $(store_tops),$(SYN_TOP)),cfec_synd_st
 	$(if $(filter $(window_tops),$(SYN_TOP)),cfec_window_flip_row)
 export ADDER_MAP_FILE =
 
+# The RAM wrappers go through the flow alone in the shapes the window gives
+# them, a stripe of a hard-decision bank and the hold buffer, because their
+# defaults match no instance. A row write is N/16 rows of N bits, a bank holds
+# four slots of 16 writes in four stripes, and the hold buffer keeps two blocks.
+syn_n := $(patsubst +define+CFEC_N=%,%,$(filter +define+CFEC_N=%,$(syn_list_words)))
+syn_write_bits = $(shell echo $$(( $(syn_n) / 16 * $(syn_n) )))
+ifeq ($(SYN_TOP),cfec_ram_1p)
+  export SYNTH_SLANG_ARGS += -G DEPTH=64 -G WIDTH=$(shell echo $$(( $(syn_write_bits) / 4 )))
+endif
+ifeq ($(SYN_TOP),cfec_ram_1r1w)
+  export SYNTH_SLANG_ARGS += -G DEPTH=32 -G WIDTH=$(syn_write_bits)
+endif
+
 # The memory check also counts constant tables. It is raised to the engine's
 # root table (256 by 18 bits), which maps to logic. Arrays that are written
 # reach synthesis only through the RAM wrappers, which use macros above 4,096
