@@ -311,7 +311,7 @@ names the blocks.
 | Frame aligner | 4 | 5,491 each | `cfec_aligner`, whole |
 | Deskew | 1 | 10,183 and 4 register-file macros | `cfec_deskew`, whole |
 | Interleaver | 1 | 2,541 | `cfec_interleaver`, whole |
-| Window memory | 1 | 165,253 | `cfec_window_slot` (8 copies of 10,554) and `cfec_window_xbar` (19,644). The other 61,177 cells are not laid out (Known issues). |
+| Window memory | 1 | 165,253 | `cfec_window_slot` (8 copies of 10,554), `cfec_window_xbar` (19,644), `cfec_ram_1p` (8 hard-decision stripes of 5,281) and `cfec_ram_1r1w` (the hold buffer, 10,989). The other 7,900 or so cells have no block (Known issues). |
 | Syndrome store | 1 | 176,053 | `cfec_synd_store_slot` (8 copies of 21,232). The other 6,197 cells are not laid out (Known issues). |
 | Engine bank | 5 | 7,592 each | `cfec_engine_bank`, whole |
 | Commit arbiter | 1 | 23,819 | `cfec_commit_arbiter`, whole |
@@ -321,8 +321,18 @@ names the blocks.
 | Registers | 1 | 15,279 | `cfec_regs`, whole |
 
 The cell counts are from `make synth SYN_BUILD=reduced SYN_TOP=cfec_top`,
-except that of the output stage. It and the macro counts are from the unit's
-own run, `make synth SYN_BUILD=reduced SYN_TOP=<unit>`.
+except those of the output stage and the two RAM wrappers. They and the macro
+counts are from the unit's own run, `make synth SYN_BUILD=reduced SYN_TOP=<unit>`.
+
+The window's hard decisions and its hold buffer sit behind `cfec_ram_1p` and
+`cfec_ram_1r1w`, which are below the macro limit at N = 32 and map to flops.
+Their defaults match no instance, so `syn/config.mk` gives each the shape the
+window uses whenever it is the top. A stripe of a hard-decision bank is 64
+words of N²/64 bits (64 by 16 at N = 32), and the hold buffer is 32 words of
+N²/16 bits (32 by 64). Eight stripes and the hold buffer make about 53,200 of
+the 61,177 cells that the slots and the crossbar leave over. The rest is the
+window's logic around them, which is not a module of its own. The RAM wrappers are also used by the deskew and the
+output stage in other shapes, which are laid out with those units.
 
 Each routed block is timed at both corners with propagated clocks and the
 extracted parasitics. `scripts/pnr_report.py` prints the figures below for
@@ -334,12 +344,24 @@ net or a negative slack.
 | `cfec_engine_bank` | 7,932 | 1,006 um² | 42% | +1,166.8 / +1,466.6 ps | +19.3 / +8.2 ps | 0 | 0 | 2:54 / 3.0 GB |
 | `cfec_aligner` | 6,484 | 903 um² | 44% | +1,117.2 / +1,447.3 ps | +36.5 / +8.8 ps | 0 | 0 | 1:46 / 3.6 GB |
 | `cfec_output_stage` | 1,646 and 2 macros | 731 um² | 42% | +828.3 / +893.7 ps | +83.0 / +5.2 ps | 0 | 0 | 0:10 / 2.0 GB |
+| `cfec_combiner` | 3,231 | 388 um² | 44% | +1,330.6 / +1,520.8 ps | +27.2 / +26.9 ps | 0 | 0 | 1:22 / 3.7 GB |
+| `cfec_sched` | 1,019 | 117 um² | 42% | +514.3 / +749.5 ps | +96.1 / +41.5 ps | 0 | 0 | 1:05 / 1.3 GB |
 
 Every row was measured with `make pnr PNR_TOPS=<block>`, except the engine
 bank, which was started by hand with the same flow call, timing step and
-report script before that target existed. We run two layouts at a time with
-four flow threads each, beside other builds, so the run times are those of a
-loaded machine.
+report script before that target existed. The combiner's run stopped after
+its timing step, when its copy of `scripts/pnr.sh` was edited under it, so its
+row was printed by `scripts/pnr_report.py build/pnr/cfec_combiner`. The
+combiner and the scheduler were laid out from the RTL of commit 56e9c54.
+We run two layouts at a time beside other builds, so the run times are those
+of a loaded machine (load average 20 to 48). The flow takes four threads by
+default, and `PNR_THREADS` lowers that when layouts share the machine. The
+combiner ran with four and the scheduler with two.
+
+The scheduler's worst setup path at both corners runs straight from an input
+to an output (`store_control.zero` to `issue.bank_read`). It meets the 40
+percent of the period that the port budgets leave it, but the path continues
+in the two neighbouring units at the top.
 
 The pins of a block may use M4 to M7, one track apart, because the crossbar
 has about 6,500 ports on 2,000 um². The engine bank and the window slot were
@@ -348,22 +370,29 @@ the aligner were synthesized while the minimum input delay was 20 ps rather
 than 250 ps, so their input hold paths were repaired against the smaller
 delay, which is the stricter check. Setup depends on neither change.
 
+The combiner had failed in clock tree synthesis against the 20 ps minimum
+input delay. With 250 ps its clock tree step found no hold violation. Its
+detailed routing was left with one violation after the fourth iteration and
+cleared it in the first stubborn-tile iteration, after 71 minutes in all.
+
 The blocks not yet in the table stand as follows:
 
-- `cfec_window_slot` (started at the beginning of the round, about three and
-  a half hours before) and `cfec_tracker` were both in detailed routing when
-  the runs were stopped.
+- `cfec_deframer` and `cfec_interleaver` (RTL of 56e9c54) were in the third
+  iteration of detailed routing, with 76 and 65 violations open, when they
+  were stopped at 04:43 UTC after 49 and 34 minutes.
+- `cfec_tracker` was stopped in global placement after 31 minutes, because
+  its detailed routing had taken 8.3 GB in the earlier run while less than
+  5 GB of memory was free. Its earlier run had reached detailed routing.
+- `cfec_window_slot` last ran with its pins on M4 and M5. It was left with one
+  M1 spacing violation between a gated clock net and a flop after the fourth
+  routing iteration, and the stubborn-tile iterations had not cleared it after
+  three and a half hours.
 - `cfec_window_xbar` failed in pin placement (6,521 ports against 2,980
-  positions on M4 and M5). It has not been run again with the current pin
-  setting.
-- `cfec_combiner` failed in clock tree synthesis. Its 248 input paths missed
-  hold by up to 210 ps at WC against the 20 ps minimum input delay, and the
-  repair stopped at the flow's buffer limit. Under the current SDC the same
-  clock tree step finds no hold violation, but the layout has not been run
-  again.
-- `cfec_commit_arbiter`, `cfec_sched`, `cfec_deframer`, `cfec_regs`,
-  `cfec_interleaver`, `cfec_deskew` and `cfec_synd_store_slot` have not been
-  run.
+  positions on M4 and M5), before pins were allowed on M4 to M7.
+- `cfec_ram_1p` and `cfec_ram_1r1w` in the window's shapes are synthesized and
+  meet setup and hold at both corners (`make synth`), but are not laid out.
+- `cfec_commit_arbiter`, `cfec_regs`, `cfec_deskew` and `cfec_synd_store_slot`
+  have not been run.
 
 ## Known issues
 
@@ -374,7 +403,7 @@ The blocks not yet in the table stand as follows:
 | ID alarm right after a core-count apply | the RTL checks the core IDs every clock and the model only at frame decisions. Going to three cores while the port that carries ID 3 stays enabled should raise no alarm, but from the code the RTL will alarm for about 8 clocks. This was found by reading and has not been run. |
 | Full-size top not synthesized | `make synth SYN_BUILD=full SYN_TOP=cfec_top` was stopped after 57 minutes on a machine with a load average near 30. Reading and merging the design took 12 minutes at 2.4 GB, and the coarse synthesis had run for 44 minutes at 0.5 GB without reaching technology mapping. It has been tried once. The full size was then synthesized unit by unit (Synthesis), every unit of the top on its own, which adds up to about 3.7 million cells with every copy counted. The top's own wiring and the paths between units are not timed at full size. |
 | Reduced top fails setup at WC | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -1,414.9 ps at WC (+736.2 ps at BC) on the path from the arbiter's `pending` flag through the crossbar's flip-tile select, which drives 1,184 flip-state loads through one buffer. It has not been fixed in the RTL, because placement buffering has not been run on it. The named paths (store zero flags, read selects, budget scan, deframer shift, `enh_strobe`) have positive slack at both corners, the least being +175.3 ps at WC on the store read selects, at N = 32 only. |
-| Layout of the reduced build not finished | the engine bank, the aligner and the output stage are laid out clean (Layout). The window slot and the tracker were stopped unfinished, the crossbar and the combiner failed once each and have not been run again with the settings that fixed their failures, and seven blocks have not been run. The synthesized store slot at N = 32 is 21,232 cells, and its layout has not been tried. |
+| Layout of the reduced build not finished | the engine bank, the aligner, the output stage, the combiner and the scheduler are laid out clean (Layout). The deframer and the interleaver were stopped in detailed routing and the tracker in global placement. The window slot was last stopped in detailed routing on one stubborn violation, and the crossbar has not been run since its pin placement failed. The commit arbiter, the registers, the deskew, the store slot and the window's two RAM wrappers have not been laid out, and about 7,900 cells of the window have no block. |
 | Budget scan fails setup at full size | `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` leaves -729.6 ps at WC (+933.6 ps at BC) from the arbiter's decode contexts to `commit_budget_before`, the budget scan over the 16 lanes of a bank. At N = 32 the same scan has +2,033.7 ps. It has not been fixed. Splitting the scan over two clocks moves the commit by a clock, which the specification's Arbitration and Retirement rules, the model and the RTL must take together. |
 | Zero-flag path at full size | the full-size store, synthesized on its own, has -974.5 ps at WC from the commit port to `control.zero` with 30 percent of the period outside each side. The path has not been timed from the arbiter's register to the scheduler and the bank clock gates at full size, because the full-size top did not finish. If it fails there, the zero test needs a register stage, which moves the retirement check by a clock and must go into the specification's Retirement rules, the model and the RTL together. |
 | Window and store remainders not laid out | the window's own logic (61,177 cells) and the store's own logic (6,197 cells) sit in the window and store modules beside their slots, so no block of `PNR_TOPS` holds them. In the window they are mostly the hard-decision banks and the hold buffer, which at N = 32 are flop arrays of about 53,000 cells behind the RAM wrappers, and in the store the fill contributions, the store decode and the bank read selects. They need modules of their own, each under 40,000 cells, to be laid out. |
