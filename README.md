@@ -398,7 +398,7 @@ names the blocks.
 | Frame aligner | 4 | 5,422 each | `cfec_aligner`, whole |
 | Deskew | 1 | 10,268 and 4 register-file macros | `cfec_deskew`, whole |
 | Interleaver | 1 | 2,541 | `cfec_interleaver`, whole |
-| Window memory | 1 | 164,168 | `cfec_window_slot` (8 copies of 10,637) and `cfec_window_xbar` (17,878). The other 61,194 cells are not laid out (Known issues). |
+| Window memory | 1 | 164,168 | `cfec_window_slot` (8 copies of 10,637), `cfec_window_xbar` (17,878), `cfec_ram_1p` (8 hard-decision stripes of 5,281) and `cfec_ram_1r1w` (the hold buffer, 10,989). The other 7,900 or so cells have no block (Known issues). |
 | Syndrome store | 1 | 176,052 | `cfec_synd_store_slot` (8 copies of 21,232). The other 6,196 cells are not laid out (Known issues). |
 | Engine bank | 5 | 7,496 each | `cfec_engine_bank`, whole |
 | Commit arbiter | 1 | 23,515 | `cfec_commit_arbiter`, whole |
@@ -408,8 +408,18 @@ names the blocks.
 | Registers | 1 | 15,279 | `cfec_regs`, whole |
 
 The cell counts are from `make synth SYN_BUILD=reduced SYN_TOP=cfec_top`,
-except that of the output stage. It and the macro counts are from the unit's
-own run, `make synth SYN_BUILD=reduced SYN_TOP=<unit>`.
+except those of the output stage and the two RAM wrappers. They and the macro
+counts are from the unit's own run, `make synth SYN_BUILD=reduced SYN_TOP=<unit>`.
+
+The window's hard decisions and its hold buffer sit behind `cfec_ram_1p` and
+`cfec_ram_1r1w`, which are below the macro limit at N = 32 and map to flops.
+Their defaults match no instance, so `syn/config.mk` gives each the shape the
+window uses whenever it is the top. A stripe of a hard-decision bank is 64
+words of N²/64 bits (64 by 16 at N = 32), and the hold buffer is 32 words of
+N²/16 bits (32 by 64). Eight stripes and the hold buffer make about 53,200 of
+the 61,177 cells that the slots and the crossbar leave over. The rest is the
+window's logic around them, which is not a module of its own. The RAM wrappers are also used by the deskew and the
+output stage in other shapes, which are laid out with those units.
 
 Each routed block is timed at both corners with propagated clocks and the
 extracted parasitics. `scripts/pnr_report.py` prints the figures below for
@@ -421,12 +431,24 @@ net or a negative slack.
 | `cfec_engine_bank` | 7,932 | 1,006 um² | 42% | +1,166.8 / +1,466.6 ps | +19.3 / +8.2 ps | 0 | 0 | 2:54 / 3.0 GB |
 | `cfec_aligner` | 6,484 | 903 um² | 44% | +1,117.2 / +1,447.3 ps | +36.5 / +8.8 ps | 0 | 0 | 1:46 / 3.6 GB |
 | `cfec_output_stage` | 1,646 and 2 macros | 731 um² | 42% | +828.3 / +893.7 ps | +83.0 / +5.2 ps | 0 | 0 | 0:10 / 2.0 GB |
+| `cfec_combiner` | 3,231 | 388 um² | 44% | +1,330.6 / +1,520.8 ps | +27.2 / +26.9 ps | 0 | 0 | 1:22 / 3.7 GB |
+| `cfec_sched` | 1,019 | 117 um² | 42% | +514.3 / +749.5 ps | +96.1 / +41.5 ps | 0 | 0 | 1:05 / 1.3 GB |
 
 Every row was measured with `make pnr PNR_TOPS=<block>`, except the engine
 bank, which was started by hand with the same flow call, timing step and
-report script before that target existed. We run two layouts at a time with
-four flow threads each, beside other builds, so the run times are those of a
-loaded machine.
+report script before that target existed. The combiner's run stopped after
+its timing step, when its copy of `scripts/pnr.sh` was edited under it, so its
+row was printed by `scripts/pnr_report.py build/pnr/cfec_combiner`. The
+combiner and the scheduler were laid out from the RTL of commit 56e9c54.
+We run two layouts at a time beside other builds, so the run times are those
+of a loaded machine (load average 20 to 48). The flow takes four threads by
+default, and `PNR_THREADS` lowers that when layouts share the machine. The
+combiner ran with four and the scheduler with two.
+
+The scheduler's worst setup path at both corners runs straight from an input
+to an output (`store_control.zero` to `issue.bank_read`). It meets the 40
+percent of the period that the port budgets leave it, but the path continues
+in the two neighbouring units at the top.
 
 The pins of a block may use M4 to M7, one track apart, because the crossbar
 has about 6,500 ports on 2,000 um². The engine bank and the window slot were
@@ -435,22 +457,29 @@ the aligner were synthesized while the minimum input delay was 20 ps rather
 than 250 ps, so their input hold paths were repaired against the smaller
 delay, which is the stricter check. Setup depends on neither change.
 
+The combiner had failed in clock tree synthesis against the 20 ps minimum
+input delay. With 250 ps its clock tree step found no hold violation. Its
+detailed routing was left with one violation after the fourth iteration and
+cleared it in the first stubborn-tile iteration, after 71 minutes in all.
+
 The blocks not yet in the table stand as follows:
 
-- `cfec_window_slot` (started at the beginning of the round, about three and
-  a half hours before) and `cfec_tracker` were both in detailed routing when
-  the runs were stopped.
+- `cfec_deframer` and `cfec_interleaver` (RTL of 56e9c54) were in the third
+  iteration of detailed routing, with 76 and 65 violations open, when they
+  were stopped at 04:43 UTC after 49 and 34 minutes.
+- `cfec_tracker` was stopped in global placement after 31 minutes, because
+  its detailed routing had taken 8.3 GB in the earlier run while less than
+  5 GB of memory was free. Its earlier run had reached detailed routing.
+- `cfec_window_slot` last ran with its pins on M4 and M5. It was left with one
+  M1 spacing violation between a gated clock net and a flop after the fourth
+  routing iteration, and the stubborn-tile iterations had not cleared it after
+  three and a half hours.
 - `cfec_window_xbar` failed in pin placement (6,521 ports against 2,980
-  positions on M4 and M5). It has not been run again with the current pin
-  setting.
-- `cfec_combiner` failed in clock tree synthesis. Its 248 input paths missed
-  hold by up to 210 ps at WC against the 20 ps minimum input delay, and the
-  repair stopped at the flow's buffer limit. Under the current SDC the same
-  clock tree step finds no hold violation, but the layout has not been run
-  again.
-- `cfec_commit_arbiter`, `cfec_sched`, `cfec_deframer`, `cfec_regs`,
-  `cfec_interleaver`, `cfec_deskew` and `cfec_synd_store_slot` have not been
-  run.
+  positions on M4 and M5), before pins were allowed on M4 to M7.
+- `cfec_ram_1p` and `cfec_ram_1r1w` in the window's shapes are synthesized and
+  meet setup and hold at both corners (`make synth`), but are not laid out.
+- `cfec_commit_arbiter`, `cfec_regs`, `cfec_deskew` and `cfec_synd_store_slot`
+  have not been run.
 
 ## Known issues
 
@@ -461,10 +490,10 @@ The blocks not yet in the table stand as follows:
 | ID alarm on a core-count apply before synchronization | the bound on a core ID is the number of cores enabled at the last read-side frame boundary (`top_qpsk_core_count_alarm_n32` keeps a lane with ID 3 enabled through the apply to three cores and raises no alarm). The read side's timer also makes boundaries while it is not synchronized, and an apply then loads in the next clock. If a boundary falls within the 8 clocks before the aligners go back to hunt, a lane that still holds an ID at or above the new count raises `ID_ALARM` for a few clocks. The model checks IDs only at frame decisions and raises none. This was found by reading and has not been run. |
 | Full-size top not synthesized | `make synth SYN_BUILD=full SYN_TOP=cfec_top` has been stopped twice on a loaded machine (load average 20 to 40 for most of each run). The first attempt was stopped after 57 minutes at the end of coarse synthesis. The second reached ABC after 36 minutes at a peak of 4.8 GB, mapped all 49 modules in 88 minutes, and was stopped after 2:03:30 in the clean-up that follows, before the netlist was written (Synthesis, Full-size top). The full size was then synthesized unit by unit (Synthesis), every unit of the top on its own, which adds up to about 3.7 million cells with every copy counted. The top's own wiring and the paths between units are not timed at full size. |
 | Reduced top fails setup at WC | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -34.2 ps at WC (+1,279.8 ps at BC) on the path from the arbiter's `commit_base` through the store's zero flags and the scheduler's gating into the `touched` flags of the store entries. It is the path that fails at full size (Zero-flag path at full size). That run was made before the store's port select and tile gating were restructured, and the reduced top has not been synthesized since. The flip-tile path that failed before has +568.4 ps at WC. The named paths (store zero flags, read selects, budget scan, deframer shift, `enh_strobe`) have positive slack at both corners, the least being +175.1 ps at WC on the store read selects, at N = 32 only. |
-| Layout of the reduced build not finished | the engine bank, the aligner and the output stage are laid out clean (Layout). The window slot and the tracker were stopped unfinished, the crossbar and the combiner failed once each and have not been run again with the settings that fixed their failures, and seven blocks have not been run. The synthesized store slot at N = 32 is 21,232 cells, and its layout has not been tried. |
+| Layout of the reduced build not finished | the engine bank, the aligner, the output stage, the combiner and the scheduler are laid out clean (Layout). The deframer and the interleaver were stopped in detailed routing and the tracker in global placement. The window slot was last stopped in detailed routing on one stubborn violation, and the crossbar has not been run since its pin placement failed. The commit arbiter, the registers, the deskew, the store slot and the window's two RAM wrappers have not been laid out, and about 7,900 cells of the window have no block. |
 | Budget scan fails setup at full size | `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` leaves -341.7 ps at WC (+1,115.5 ps at BC) on the loop from the registered late stale sources (`column_committed`) through the budget scan of one bank and the same-slot rule back into `column_committed`. The scan takes about 2.05 ns of it. Before the scan was restructured the worst path had -729.6 ps, from the decode contexts to `commit_budget_before`. The restructured scan keeps the behaviour. The lowest four lanes of a bank are admitted whenever they are eligible, because a decode flips two bits at most and they cannot reach the budget, and their counts come from an adder tree. The other lanes are scanned in groups of four from every start, the used counts pass between groups one-hot, and the flips below each lane are taken from the scan instead of a prefix sum over the admitted lanes. The grants are routed to the banks that they make stale before they are registered. Closing the rest needs the scan split over two clocks, which moves the commit by a clock and must go into the specification's Arbitration and Retirement rules, the model and the RTL together. |
 | Zero-flag path at full size | from register to register at full size, the path from the arbiter's `commit_base` through the store's zero flag, the scheduler's gating and `bank_read` into the store's touched flags has -1,164.4 ps at WC (+742.5 ps at BC) after synthesis (Synthesis). The store alone has -243.5 ps at WC from the commit port to `control.zero`, after the port select and the crossing fan-out were restructured (from -974.5 ps). Most of the miss is the unbuffered fan-out of `commit_base`, which placement buffers, and without it about 0.4 ns is left for that buffer tree. Placement has not been run on this path. If it still fails, the zero test needs a register stage, which moves the retirement check, the gating decision and the early end by a clock and must go into the specification's Retirement rules and Schedule, the model and the RTL together. That change has not been made. |
-| Window and store remainders not laid out | the window's own logic (61,194 cells) and the store's own logic (6,196 cells) sit in the window and store modules beside their slots, so no block of `PNR_TOPS` holds them. In the window they are mostly the hard-decision banks and the hold buffer, which at N = 32 are flop arrays of about 53,000 cells behind the RAM wrappers, and in the store the fill contributions, the store decode and the bank read selects. They need modules of their own, each under 40,000 cells, to be laid out. |
+| Window and store remainders not laid out | the window's own logic (61,194 cells) and the store's own logic (6,196 cells) sit in the window and store modules beside their slots. In the window about 53,200 of them are the eight hard-decision stripes and the hold buffer, which at N = 32 are flop arrays behind the RAM wrappers and can be named as blocks (`cfec_ram_1p`, `cfec_ram_1r1w`). They have been synthesized as such and meet timing, but their layouts have not been run. The other 7,900 or so cells of the window, and in the store the fill contributions, the store decode and the bank read selects, need modules of their own to be laid out. |
 | Port budgets between units | every block is timed with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The window crossbar is combinational between the commit arbiter's flip ports and the slots' flip rows, so a path through the three is timed only at the top (see the setup row above). The minimum input delay of 250 ps is one figure for a clock insertion delay that is about 110 ps at BC, and the outputs keep a minimum delay of -10 ps. |
 | Flip order proof bounded | `make formal` proves no double flip only to depth 17, which covers decodes read up to 3 slots apart. A k-induction gave no answer in six minutes. Reads 8 slots apart, where the next iteration clears the touched flag of the other parity, are checked in simulation only (Formal proofs, No bit flipped twice). |
 | CI time | `.ci/run` took 46 minutes 39 seconds on a clean clone on this 8-core machine with layouts and syntheses beside it, against an aim of 30 minutes. It has not been run whole on two cores. Its 9,956 CPU seconds put a two-core run at 83 minutes or more, against an aim of well under 100 and the 120 minutes after which a CI run does not land. Verilator's hierarchical blocks were tried for the window slot, store slot and engine (the engine bank is refused because of its modport ports) and cut the N = 32 decoder's C++ from 42 to 23 MB, but they are not used, because their builds warn and report a false combinational loop and no test has run on them. |
