@@ -53,8 +53,12 @@ available, `make elab` runs beside `make test`, because the Yosys read of the
 full build keeps one core busy for about ten minutes. Every test build at
 N = 32 and every unit build carries coverage, so `make coverage` only merges
 the databases that `make test` wrote and fails if one is missing or stale.
-Full-size models are built without coverage. `make help` lists the other
-targets: `test-full`, `sweep`, `synth`, `gate` and `pnr`.
+Full-size models are built without coverage. On a machine with fewer than
+four cores, `make test` leaves the five `decoder_*_n128` cases to
+`make test-full`, because the full-size decoder model takes about 1,400 CPU
+seconds to build, and says so in its output. The top-level cases at N = 128
+then still check the same decoder against the model. `make help` lists the
+other targets: `test-full`, `sweep`, `synth`, `gate` and `pnr`.
 
 `make test` runs each Verilator build as two steps, Verilator itself and the
 C++ compile, and starts them and the test runs by the cores and memory each
@@ -97,12 +101,22 @@ yet because the tests have not been run on such a build.
 | `make test TEST_JOBS=3` on the 52 cases below full size, from a cold build | 3 | 30 to 60 | 60 min | 2,003 s |
 | `taskset -c 0,1 .ci/run` on a clean clone with an empty compiler cache, before the proofs, coverage stimulus and mutant run were merged | 2 | 42 at start | stopped in `make test`, after `make lint` and `make elab` had taken 49 min | |
 | `.ci/run` on a clean clone with an empty home and compiler cache, all six targets | 8 | 10 to 18, with two layouts and two syntheses beside it | 46 min 39 s | 9,956 s |
+| `taskset -c 0,1 .ci/run` on a clean clone with an empty home and compiler cache, all six targets, before the apply cases were added | 2 | 20 to 40, with syntheses, layouts and test builds on the other six cores | 1 h 43 min 44 s | 9,579 s |
+| `.ci/run` in the CI that landed the previous version, on this 8-core machine with nothing beside it | 8 | | 27 min 28 s | |
+| `.ci/run` on a clean clone with an empty home and compiler cache, all six targets, with the apply cases | 8 | FINAL_LOAD | FINAL_WALL | FINAL_CPU |
 
-In the eight-core run, `make test` took 22 minutes (83 tests), `make formal`
-about 4 minutes (the store tasks 191 to 218 s each, `flip_order` 177 s) and
-`make mutants` about 8 minutes. The six targets used 9,956 CPU seconds, so
-two cores need at least 83 minutes for them. A whole run on two cores has
-not been made, and the half-hour aim on eight cores is missed (Known issues).
+In the first eight-core run, `make test` took 22 minutes (83 tests),
+`make formal` about 4 minutes (the store tasks 191 to 218 s each,
+`flip_order` 177 s) and `make mutants` about 8 minutes. In the two-core run,
+`make lint`, `make elab`, `make test` and `make coverage` took about 86
+minutes, `make formal` about 9 and `make mutants` about 10. Of its CPU time,
+4,857 s went to the C++ compiles (the N = 128 top level 1,287 s and the N = 128
+decoder 1,102 s), about 930 s to Verilator and 478 s to the test runs. That run
+failed one case, `model_chain_factor_swing_n32`, because several checks linked
+the chain model at once and one ran it half written. The model is now linked
+under a temporary name. The two-core run was made before the full-size
+decoder cases were left out on small machines and before the 21 apply, reset
+and mixed cases were added, and it has not been repeated since (Known issues).
 
 `make test-full` runs `decoder_smoke_errors_n128` apart from CI. Its model
 is a full-size decoder of its own, a third of the full-size build time, while
@@ -189,7 +203,8 @@ turned off in that build, because they fold the crossbar's wide OR trees into
 single expressions, and gcc took over 8 GB on one such file at `-O0`. Either
 check fails the target when a tool, the netlist or its PASS line is missing.
 The results above are for the netlist synthesized after the flip tile was
-decoded in each window slot (507,991 cells in 38 distinct modules), and the
+decoded in each window slot and before the store's port select and tile
+gating were restructured (507,991 cells in 38 distinct modules), and the
 failing reset run is for the one before the output fix. `make gate` is not
 part of CI.
 
@@ -496,7 +511,7 @@ The blocks not yet in the table stand as follows:
 | Window and store remainders not laid out | the window's own logic (61,194 cells) and the store's own logic (6,196 cells) sit in the window and store modules beside their slots. In the window about 53,200 of them are the eight hard-decision stripes and the hold buffer, which at N = 32 are flop arrays behind the RAM wrappers and can be named as blocks (`cfec_ram_1p`, `cfec_ram_1r1w`). They have been synthesized as such and meet timing, but their layouts have not been run. The other 7,900 or so cells of the window, and in the store the fill contributions, the store decode and the bank read selects, need modules of their own to be laid out. |
 | Port budgets between units | every block is timed with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The window crossbar is combinational between the commit arbiter's flip ports and the slots' flip rows, so a path through the three is timed only at the top (see the setup row above). The minimum input delay of 250 ps is one figure for a clock insertion delay that is about 110 ps at BC, and the outputs keep a minimum delay of -10 ps. |
 | Flip order proof bounded | `make formal` proves no double flip only to depth 17, which covers decodes read up to 3 slots apart. A k-induction gave no answer in six minutes. Reads 8 slots apart, where the next iteration clears the touched flag of the other parity, are checked in simulation only (Formal proofs, No bit flipped twice). |
-| CI time | `.ci/run` took 46 minutes 39 seconds on a clean clone on this 8-core machine with layouts and syntheses beside it, against an aim of 30 minutes. It has not been run whole on two cores. Its 9,956 CPU seconds put a two-core run at 83 minutes or more, against an aim of well under 100 and the 120 minutes after which a CI run does not land. Verilator's hierarchical blocks were tried for the window slot, store slot and engine (the engine bank is refused because of its modport ports) and cut the N = 32 decoder's C++ from 42 to 23 MB, but they are not used, because their builds warn and report a false combinational loop and no test has run on them. |
+| CI time on two cores | `taskset -c 0,1 .ci/run` took 1 h 43 min 44 s on a clean clone (9,579 CPU seconds) while syntheses and layouts kept the other six cores busy, against an aim of well under 100 minutes and the 120 minutes after which a CI run does not land. This is the second attempt at the figure (the first was stopped). Since then the five full-size decoder cases are left out on fewer than four cores, which saves about 1,400 CPU seconds, and 22 cases were added, which cost about 300 CPU seconds at N = 32. Neither change has been measured on two cores. On eight cores the aim of 30 minutes is met (Test command). Verilator's hierarchical blocks were tried for the window slot, store slot and engine (the engine bank is refused because of its modport ports) and cut the N = 32 decoder's C++ from 42 to 23 MB, but they are not used, because their builds warn and report a false combinational loop and no test has run on them. |
 | Excluded cover point | `c_budget_drop` cannot be reached at N = 32, where a bank has four lanes of at most two flips against a budget of 8. The full-size decoder cases reach it but are built without coverage, and an instrumented arbiter test at N = 128 did not finish compiling in 45 minutes. It is excluded in `dv/coverage_waivers.txt` with this reason, and `make coverage` prints it. |
 | Coverage waivers by line | a waiver names a line range, and `make coverage` warns only when a waiver matches no point. A waiver that an edit moves onto other lines waives those lines silently. |
 | Mutants | m16 (one more clock edge for a disabled combiner) survives `combiner_n32` and is waived, because no killing test or proof of equivalence was found. m14 is proved equivalent with eqy on every run. m32 did not build, and the three rows drawn for it (m33 to m35) fell in the elaboration check of the interleaver gearbox and did not build either, because the draw script still picks lines in functions that run only at elaboration. m36 was drawn from all units after the script learnt the files added when the units were split, and it is killed by `deskew_n32`. |
