@@ -481,7 +481,7 @@ The blocks not yet in the table stand as follows:
 
 - `cfec_deframer` and `cfec_interleaver` (RTL of 56e9c54) were in the third
   iteration of detailed routing, with 76 and 65 violations open, when they
-  were stopped at 04:43 UTC after 49 and 34 minutes.
+  were stopped after 49 and 34 minutes.
 - `cfec_tracker` was stopped in global placement after 31 minutes, because
   its detailed routing had taken 8.3 GB in the earlier run while less than
   5 GB of memory was free. Its earlier run had reached detailed routing.
