@@ -171,18 +171,18 @@ clocks, so its latency is printed but not checked.
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit and top-level tests in `dv/tests.list` | the last full run passed 80 of 83, with 3 known issues. Since then the two core-count cases pass, and 16 top-level cases of applies, resets and skew were added, of which 11 pass and 5 are known issues. All 37 top-level cases at N = 32 were run again after the last RTL change | `make test` |
+| Unit and top-level tests in `dv/tests.list` | 97 passed and 8 known issues in the last `.ci/run` on eight cores (the seven apply-boundary and `presetn` cases below and `top_qpsk_resync_n128`), with every core-count case passing | `make test` |
 | Full-size decoder smoke case with errors (`decoder_smoke_errors_n128`) | passed in the last full `make test` before it moved out of CI, on the earlier compile flags | `make test-full` |
 | Decoder against the C model, bit for bit, N = 32 and 128 | passes, including the review cases | `make test` (`decoder_*`) |
 | Commit arbiter against a slot-by-slot reference of Arbitration rules 1 to 4, N = 32 | passes, with touched, late (also after a shift) and same-slot drops | `make test` (`arbiter_n32`) |
-| Top level against the C model, bit for bit, N = 128 | 15 cases pass (QPSK and 16QAM, noisy, maximum skew, three cores in both modulations, swap with a slip, a core that dies and returns, a stall pattern, both resets, a modulation change and a round trip through the shadow registers); the software resynchronization case is a known issue, and the core-count change case has not been run since its fix | `make test` (`top_*_n128`) |
+| Top level against the C model, bit for bit, N = 128 | 16 cases pass (QPSK and 16QAM, noisy, maximum skew, three cores in both modulations, swap with a slip, a core that dies and returns, a stall pattern, both resets, a modulation change, a round trip through the shadow registers and a core-count change); the software resynchronization case is a known issue | `make test` (`top_*_n128`) |
 | Component code against galois, m = 8 and 6 | passes | `make test` (`code_galois`) |
 | Combiner against a NumPy max-log demapper | passes | `make test` (`combiner_numpy`) |
 | Syndrome store invariant at 8 by 8 | proved by k-induction, one task per store | `make formal` |
 | Drain starts a fixed 12 clocks after the completing write, scheduler at N = 32, with free zero flags, gating, early end and marks | proved by abc pdr | `make formal` |
 | Output stage at N = 8: beats written and dropped by the specification's rules, passed once and in order, one `tlast` per frame, through backpressure, truncation and both resets | proved by k-induction (depth 5) | `make formal` |
 | No position flipped twice by overlapping decodes or by two ports in one clock, commit arbiter and syndrome store at N = 16 | passes a bounded run of depth 17 (decodes read up to 3 slots apart), see Known issues | `make formal` |
-| Line, branch and cover-point coverage of the N = 32 and unit runs | 99.8% of lines (449 of 450) and 99.7% of branches (744 of 746); 71 of the 73 planned cover points hit in the last full run. `c_budget_drop` is excluded with its reason (Known issues), and `c_core_count_change_in_traffic` is no longer excluded, because its case now passes and records it. The whole run has not been repeated since | `make coverage` |
+| Line, branch and cover-point coverage of the N = 32 and unit runs | 462 of 463 lines and 751 of 754 branches in the last `.ci/run`, and 72 of the 73 planned cover points hit, with `c_budget_drop` excluded with its reason (Known issues). One of the three branches was the lost count's saturation, whose waiver pointed at a line that had moved; the waiver has been moved to it since | `make coverage` |
 | Mutants, 30 deliberate test bugs in `mutants/ci.list` (m23 and m31 to m35 dropped, m36 drawn) | 28 killed by their tests, m14 proved equivalent with eqy (`mutants/m14.eqy`), m16 waived (Known issues). m36 was run alone, after the CI run in which the other 29 ran | `make mutants` |
 | Synthesized output stage (N = 32) started from X in Icarus: both resets low for 16 clocks with idle inputs, then tvalid, tlast, tuser, tkeep and the status outputs must be 0 or 1 on each of the 256 clocks from the release | passes from the first clock after the release | `make gate GATE_TOP=cfec_output_stage` |
 | Synthesized reduced top started from X in Icarus, same reset sequence, with pready, pslverr and irq also checked | passes from the first clock after the release, on a netlist made after the output register's flags were reset (4 min 20 s, 5.0 GB). A netlist made before that fix fails with tlast and tuser unknown on all 256 clocks, as it should | `make gate` |
@@ -501,7 +501,6 @@ The blocks not yet in the table stand as follows:
 | Item | Reason |
 |---|---|
 | Blocks held through a software resynchronization | in the model, a resynchronization in clean traffic (`top_qpsk_resync_n128`) lets about six blocks leave unflagged about 330 clocks after their last input symbol. The specification's Latency section exempts them, but target 1 as the requirements state it is missed for them. |
-| Core-count change at full size | each block now carries the core count of the frame it came from, and every core-count case at N = 32 passes, with the per-core correction counters equal to the model's. `top_qpsk_core_count_change_n128`, which differed only in those counters, has not been run to its end since the fix. Its first run stopped at the 900 s limit of `make test` while it rebuilt the full-size model. |
 | ID alarm on a core-count apply before synchronization | the bound on a core ID is the number of cores enabled at the last read-side frame boundary (`top_qpsk_core_count_alarm_n32` keeps a lane with ID 3 enabled through the apply to three cores and raises no alarm). The read side's timer also makes boundaries while it is not synchronized, and an apply then loads in the next clock. If a boundary falls within the 8 clocks before the aligners go back to hunt, a lane that still holds an ID at or above the new count raises `ID_ALARM` for a few clocks. The model checks IDs only at frame decisions and raises none. This was found by reading and has not been run. |
 | Full-size top not synthesized | `make synth SYN_BUILD=full SYN_TOP=cfec_top` has been stopped twice on a loaded machine (load average 20 to 40 for most of each run). The first attempt was stopped after 57 minutes at the end of coarse synthesis. The second reached ABC after 36 minutes at a peak of 4.8 GB, mapped all 49 modules in 88 minutes, and was stopped after 2:03:30 in the clean-up that follows, before the netlist was written (Synthesis, Full-size top). The full size was then synthesized unit by unit (Synthesis), every unit of the top on its own, which adds up to about 3.7 million cells with every copy counted. The top's own wiring and the paths between units are not timed at full size. |
 | Reduced top fails setup at WC | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -34.2 ps at WC (+1,279.8 ps at BC) on the path from the arbiter's `commit_base` through the store's zero flags and the scheduler's gating into the `touched` flags of the store entries. It is the path that fails at full size (Zero-flag path at full size). That run was made before the store's port select and tile gating were restructured, and the reduced top has not been synthesized since. The flip-tile path that failed before has +568.4 ps at WC. The named paths (store zero flags, read selects, budget scan, deframer shift, `enh_strobe`) have positive slack at both corners, the least being +175.1 ps at WC on the store read selects, at N = 32 only. |
