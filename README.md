@@ -525,5 +525,5 @@ The blocks not yet in the table stand as follows:
 | Frame at an apply boundary with skewed or idle clocks | when the modulation or core count changes while a port lags by a part of a clock (`top_qpsk_mode_change_offset_n32`, 122 DP symbols), or while one clock in ten is idle (`top_qpsk_mode_change_gaps_n32`), the frame read at the apply boundary differs from the model in 1 to 16 bits, and so do the correction counters. The seeded scenarios `top_mix1_n32`, `top_mix2_n32`, `top_mix3_n32` and `top_mix6_n32` fail the same way. The beats that differ are wrong in the model too and their frame is flagged uncorrectable by both, so no unflagged beat differs. The specification does not say whether a data clock whose symbols entered partly before and partly after the load is written or substituted, nor whether the 7-clock front-end depth counts idle clocks, so it is not yet decided whether the design or the model is to change. With whole-clock skews and no idle clocks the same change passes (`top_qpsk_mode_change_skew_n32`). |
 | `presetn` in the clocks after an apply loads | with `presetn` falling in the 7 clocks after the load of an apply that changes the core count (`top_qpsk_presetn_at_load_n32`), the frame read next differs from the model in up to 16 bits. `presetn` one clock earlier or later, during a pending apply and after the load pass. The specification does not say which set governs the samples that entered between the load and `presetn`, or whether a core-count change made by `presetn` sends the aligners to hunt. |
 | Equal erased frames in the scoreboard | after an output truncation the scoreboard pairs the design's frames with the model's by whole frames in stream order. Inside a run of identical erased frames a lost or duplicated frame cannot be seen in the data, and only the comparison of `OUT_TRUNCATIONS` and `OUT_DROPPED_BEATS` at the end of a case catches it. After `rst_n` the first frame whose first beat matches is still taken. |
-| Proof times under load | `flip_order` took 137 to 177 s in CI but reached its 1,800 s limit undecided at depth 16 on this machine at a load average of 40, and after the store's commit path was restructured the `store3` task needs 336 CPU seconds against 98 before. A loaded machine can therefore leave a proof undecided, which fails `make formal`. |
+| Proof times under load | in the last `.ci/run` on eight cores the store tasks took 65 to 96 s and `flip_order` 118 s, but on this machine at a load average of 40 `flip_order` reached its 1,800 s limit undecided at depth 16, and one store task took 336 CPU seconds. A heavily loaded machine can therefore leave a proof undecided, which fails `make formal`. |
 | Full-size arbiter only in a unit case | the N = 32 cases never reach the budget scan, because every lane of a bank is one of the four that are always admitted. CI checks the grouped scan with `arbiter_budget` (the full-size scan against a lane-by-lane reference on 50,000 random vectors) and through the full-size decoder and top-level cases. The full-size arbiter testbench (`dv/unit/arbiter/arbiter.mk` at N = 128) takes about 40 minutes to build and is run by hand only. It passed after the scan was restructured. |
