@@ -103,7 +103,7 @@ yet because the tests have not been run on such a build.
 | `.ci/run` on a clean clone with an empty home and compiler cache, all six targets | 8 | 10 to 18, with two layouts and two syntheses beside it | 46 min 39 s | 9,956 s |
 | `taskset -c 0,1 .ci/run` on a clean clone with an empty home and compiler cache, all six targets, before the apply cases were added | 2 | 20 to 40, with syntheses, layouts and test builds on the other six cores | 1 h 43 min 44 s | 9,579 s |
 | `.ci/run` in the CI that landed the previous version, on this 8-core machine with nothing beside it | 8 | | 27 min 28 s | |
-| `.ci/run` on a clean clone with an empty home and compiler cache, all six targets, with the apply cases | 8 | FINAL_LOAD | FINAL_WALL | FINAL_CPU |
+| `.ci/run` on a clean clone with an empty home and compiler cache, all six targets, with the apply cases | 8 | 5 to 8, nothing beside it | 30 min 21 s | 10,332 s |
 
 In the first eight-core run, `make test` took 22 minutes (83 tests),
 `make formal` about 4 minutes (the store tasks 191 to 218 s each,
@@ -182,8 +182,8 @@ clocks, so its latency is printed but not checked.
 | Drain starts a fixed 12 clocks after the completing write, scheduler at N = 32, with free zero flags, gating, early end and marks | proved by abc pdr | `make formal` |
 | Output stage at N = 8: beats written and dropped by the specification's rules, passed once and in order, one `tlast` per frame, through backpressure, truncation and both resets | proved by k-induction (depth 5) | `make formal` |
 | No position flipped twice by overlapping decodes or by two ports in one clock, commit arbiter and syndrome store at N = 16 | passes a bounded run of depth 17 (decodes read up to 3 slots apart), see Known issues | `make formal` |
-| Line, branch and cover-point coverage of the N = 32 and unit runs | 462 of 463 lines and 751 of 754 branches in the last `.ci/run`, and 72 of the 73 planned cover points hit, with `c_budget_drop` excluded with its reason (Known issues). One of the three branches was the lost count's saturation, whose waiver pointed at a line that had moved; the waiver has been moved to it since | `make coverage` |
-| Mutants, 30 deliberate test bugs in `mutants/ci.list` (m23 and m31 to m35 dropped, m36 drawn) | 28 killed by their tests, m14 proved equivalent with eqy (`mutants/m14.eqy`), m16 waived (Known issues). m36 was run alone, after the CI run in which the other 29 ran | `make mutants` |
+| Line, branch and cover-point coverage of the N = 32 and unit runs | 462 of 463 lines and 750 of 752 branches, and 72 of the 73 planned cover points hit, with `c_budget_drop` excluded with its reason (Known issues). These are the databases of the last `.ci/run`, merged again after the waiver of the lost count's saturation was moved to its new line | `make coverage` |
+| Mutants, 30 deliberate test bugs in `mutants/ci.list` (m23 and m31 to m35 dropped, m36 drawn) | 28 killed by their tests in the last `.ci/run`, m14 proved equivalent with eqy (`mutants/m14.eqy`), m16 waived (Known issues). m06 runs against `arbiter_budget`, because the budget lanes it changes are not built at N = 32 any more | `make mutants` |
 | Synthesized output stage (N = 32) started from X in Icarus: both resets low for 16 clocks with idle inputs, then tvalid, tlast, tuser, tkeep and the status outputs must be 0 or 1 on each of the 256 clocks from the release | passes from the first clock after the release | `make gate GATE_TOP=cfec_output_stage` |
 | Synthesized reduced top started from X in Icarus, same reset sequence, with pready, pslverr and irq also checked | passes from the first clock after the release, on a netlist made after the output register's flags were reset (4 min 20 s, 5.0 GB). A netlist made before that fix fails with tlast and tuser unknown on all 256 clocks, as it should | `make gate` |
 | Synthesized reduced top against the C model in Verilator, with the top-level testbench on `qpsk_noisy_n32` (seed 2) and without its decoder probes | passes, 48 frames and 2,755 beats bit for bit, at most 169 clocks of latency. The build took 23 minutes at 6.5 GB peak on two jobs (Verilator 12 minutes at 6.3 GB, the C++ 10 minutes, the run 1 minute) | `make gate` |
@@ -510,7 +510,7 @@ The blocks not yet in the table stand as follows:
 | Window and store remainders not laid out | the window's own logic (61,194 cells) and the store's own logic (6,196 cells) sit in the window and store modules beside their slots. In the window about 53,200 of them are the eight hard-decision stripes and the hold buffer, which at N = 32 are flop arrays behind the RAM wrappers and can be named as blocks (`cfec_ram_1p`, `cfec_ram_1r1w`). They have been synthesized as such and meet timing, but their layouts have not been run. The other 7,900 or so cells of the window, and in the store the fill contributions, the store decode and the bank read selects, need modules of their own to be laid out. |
 | Port budgets between units | every block is timed with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The window crossbar is combinational between the commit arbiter's flip ports and the slots' flip rows, so a path through the three is timed only at the top (see the setup row above). The minimum input delay of 250 ps is one figure for a clock insertion delay that is about 110 ps at BC, and the outputs keep a minimum delay of -10 ps. |
 | Flip order proof bounded | `make formal` proves no double flip only to depth 17, which covers decodes read up to 3 slots apart. A k-induction gave no answer in six minutes. Reads 8 slots apart, where the next iteration clears the touched flag of the other parity, are checked in simulation only (Formal proofs, No bit flipped twice). |
-| CI time on two cores | `taskset -c 0,1 .ci/run` took 1 h 43 min 44 s on a clean clone (9,579 CPU seconds) while syntheses and layouts kept the other six cores busy, against an aim of well under 100 minutes and the 120 minutes after which a CI run does not land. This is the second attempt at the figure (the first was stopped). Since then the five full-size decoder cases are left out on fewer than four cores, which saves about 1,400 CPU seconds, and 22 cases were added, which cost about 300 CPU seconds at N = 32. Neither change has been measured on two cores. On eight cores the aim of 30 minutes is met (Test command). Verilator's hierarchical blocks were tried for the window slot, store slot and engine (the engine bank is refused because of its modport ports) and cut the N = 32 decoder's C++ from 42 to 23 MB, but they are not used, because their builds warn and report a false combinational loop and no test has run on them. |
+| CI time on two cores | `taskset -c 0,1 .ci/run` took 1 h 43 min 44 s on a clean clone (9,579 CPU seconds) while syntheses and layouts kept the other six cores busy, against an aim of well under 100 minutes and the 120 minutes after which a CI run does not land. This is the second attempt at the figure (the first was stopped). Since then the five full-size decoder cases are left out on fewer than four cores, which saves about 1,400 CPU seconds, and 22 cases were added (21 top-level cases of about 4 s each at N = 32, and `arbiter_budget`, whose model takes 86 CPU seconds to build). Neither change has been measured on two cores. On eight cores `.ci/run` took 30 min 21 s with the new cases against the aim of 30 minutes, and 27 min 28 s before them (Test command). Verilator's hierarchical blocks were tried for the window slot, store slot and engine (the engine bank is refused because of its modport ports) and cut the N = 32 decoder's C++ from 42 to 23 MB, but they are not used, because their builds warn and report a false combinational loop and no test has run on them. |
 | Excluded cover point | `c_budget_drop` cannot be reached at N = 32, where a bank has four lanes of at most two flips against a budget of 8. The full-size decoder cases reach it but are built without coverage, and an instrumented arbiter test at N = 128 did not finish compiling in 45 minutes. It is excluded in `dv/coverage_waivers.txt` with this reason, and `make coverage` prints it. |
 | Coverage waivers by line | a waiver names a line range, and `make coverage` warns only when a waiver matches no point. A waiver that an edit moves onto other lines waives those lines silently. |
 | Mutants | m16 (one more clock edge for a disabled combiner) survives `combiner_n32` and is waived, because no killing test or proof of equivalence was found. m14 is proved equivalent with eqy on every run. m32 did not build, and the three rows drawn for it (m33 to m35) fell in the elaboration check of the interleaver gearbox and did not build either, because the draw script still picks lines in functions that run only at elaboration. m36 was drawn from all units after the script learnt the files added when the units were split, and it is killed by `deskew_n32`. |
