@@ -430,33 +430,41 @@ store (entry r) and each of its bits is XORed into the column accumulator
 Schedule
 --------
 
-The shift from one block to the next happens in the clock after the write that
-completes a block. The roles then advance by one: the leading store becomes
-pair 4, the column accumulator becomes the leading store, pair 0 becomes the
-retiring store, and the retiring store, already checked and cleared, becomes
-the column accumulator.
+A shift moves the window from one block to the next. A regular shift happens
+in the clock after the write that completes a block, and a forced shift
+happens while the window flushes (see Flush). Both advance the roles by one in
+the same way: the leading store becomes pair 4, the column accumulator becomes
+the leading store, pair 0 becomes the retiring store, and the retiring store,
+already checked and cleared, becomes the column accumulator.
 
 Each interval between shifts has exactly 16 issue slots, which take 16
 consecutive clocks starting with the shift clock (the first clock with the new
-roles). Intervals are at least 16 clocks long because a
-block takes 16 writes. Slot s = 0 to 15 has issue clock k = s mod 8, so the two
-iterations of an interval each visit the eight tiles once. The decoder pipeline
-advances only in issue slots, so every rule below is stated in slots, and the
-result of decoding does not depend on the number of idle clocks between
-intervals.
+roles). Every interval is at least 16 clocks long, because a block takes 16
+writes and a forced shift waits for the 16 slots of the interval before it.
+Slot s = 0 to 15 has issue clock k = s mod 8, so the two iterations of an
+interval each visit the eight tiles once. The decoder pipeline advances only
+in issue slots, and commits are applied only in issue slots, so every rule
+below is stated in slots, and the result of decoding does not depend on the
+number of idle clocks between intervals.
 
 At slot s, lane e (0 to N/8-1) of bank b reads entry r = kN/8+e of the store of
 pair b. The read sees every update that has landed in earlier slots. The
-decode commits DECODE_DEPTH = 10 slots later, and its updates land at the end
+decode commits DECODE_DEPTH = 11 slots later, and its updates land at the end
 of that slot. Slots count on across a shift, so a decode read late in an
 interval commits in the next one, into the physical slot and store it read.
 
 A bank reads only when both blocks of its pair are held and the newer one does
-not start after a discontinuity. Bank gating, when ``GATE_EN`` is set: a bank
-whose store is all zero at slot 0 or slot 8 (as a read at that slot would see
-it) reads nothing during the eight slots of that iteration. These rules make
-the schedule depend only on the block sequence and its syndromes, never on
-timing.
+not start after a discontinuity. An empty slot (see Flush) holds no block.
+
+Bank gating, when ``GATE_EN`` is set, decides at slot 0 and at slot 8 for the
+eight slots of that iteration. The decision is taken on each store's zero flag,
+which is registered in issue slots from the store's registered entries, so at
+slot s it shows the store after every update that landed up to slot s-3 (as a
+read at slot s-2 would see it). A bank whose flag shows an all-zero store at
+slot 0 or slot 8 reads nothing during that iteration. Bank 4 is never gated at
+slot 0, because its store took fill writes up to the clock before the shift,
+which its zero flag does not show yet. These rules make the schedule depend
+only on the block sequence and its syndromes, never on timing.
 
 For a candidate of bank b at entry r, a position p < N is a column-part flip of
 bit W_b[p][r], and p ≥ N is a row-part flip of bit W_b+1[r][p-N].
@@ -470,25 +478,30 @@ overall parity position counts like any other.
 Arbitration
 -----------
 
-The surviving candidates of one slot are taken through these rules in order.
-A dropped decode is retried at its entry's next read, if there is one.
+The surviving candidates of one slot, read at slot t and committing at slot
+t+11, are taken through these rules in order. A dropped decode is retried at
+its entry's next read, if there is one.
 
-1. Stale drop. A decode read at slot t is dropped when any update of its entry
-   lands in slots t to t+9. Own and crossing updates count, and nothing clears
-   this state. (The discarded updates of rule 4 would only touch stores that
-   are never read.)
+1. Early stale drop. A decode is dropped when any update of its entry lands in
+   slots t to t+8. Own and crossing updates count, and nothing clears this
+   state. (The discarded updates of rule 5 would only touch stores that are
+   never read.)
 2. Budget. Taking lanes in increasing order, each bank admits a decode while
    its row-part flips so far in this slot stay within COMMIT_BUDGET = 8 and its
    column-part flips stay within 8. A decode that does not fit is dropped whole
-   and the next lane is tried.
-3. Same-slot rule. After rules 1 and 2, a decode of bank b+1 at entry c is
-   dropped when a decode of bank b admitted in the same slot at entry r flips
-   W_b+1[r][c] for any r (bank b updates entry c), or when the bank b+1 decode
-   flips W_b+1[r][c] for a row r that is the entry of an admitted bank b decode
-   (bank b+1 updates entry r of bank b). The decodes of bank b used here are
-   those admitted by rules 1 and 2, before rule 3 is applied to bank b itself,
-   so the rule does not chain.
-4. Commit. Each remaining decode toggles the flip state of its positions, XORs
+   and the next lane is tried. The budget counts every decode that rule 1
+   leaves, including those that rule 3 drops later.
+3. Late stale drop. A decode admitted by rule 2 is dropped when any update of
+   its entry lands in slot t+9 or t+10. The budget that it took is not given
+   to another lane.
+4. Same-slot rule. After rules 1 to 3, a decode of bank b+1 at entry c is
+   dropped when a decode of bank b left by rules 1 to 3 in the same slot at
+   entry r flips W_b+1[r][c] for any r (bank b updates entry c), or when the
+   bank b+1 decode flips W_b+1[r][c] for a row r that is the entry of such a
+   bank b decode (bank b+1 updates entry r of bank b). The decodes of bank b
+   used here are those left by rules 1 to 3, before rule 4 is applied to bank
+   b itself, so the rule does not chain.
+5. Commit. Each remaining decode toggles the flip state of its positions, XORs
    its read syndrome into its own entry, and for each flipped bit XORs the
    bit's contribution into the crossing entry. A row-part flip of W_b+1[r][c]
    updates entry c of pair b+1 at position r. A column-part flip of
@@ -496,6 +509,10 @@ A dropped decode is retried at its entry's next read, if there is one.
    below, so its column-part crossing updates are discarded, and such a flip
    marks W0 uncorrectable. Bank 4's row-part crossing updates go to the
    leading store.
+
+Rules 1 and 3 together drop a decode for any update of its entry that lands
+in slots t to t+10, so no decode acts on a syndrome that changed after its
+read.
 
 The contribution of a one at position p is ``{1, α^(3(2N-2-p)), α^(2N-2-p)}``
 for p < 2N-1 and ``{1, 0, 0}`` for p = 2N-1.
@@ -506,10 +523,14 @@ XORs of one slot never cancel by accident.
 Retirement, drain and flags
 ---------------------------
 
-Decodes issued in the last 10 slots of an interval commit in slots 0 to 9 of
-the next one. The retiring store is checked for zero at slot 10, then cleared
-before the next shift. The drain of the leaving block reads its flip states
-after slot 9 of the interval in which it leaves.
+Decodes issued in the last 11 slots of an interval commit in slots 0 to 10 of
+the next one. The retirement slot is RETIRE_SLOT = 13: the decode depth (10
+slots up to the select stage), one slot for the budget stage and two slots of
+zero-flag latency. At slot 13 the retiring store is checked for zero on its
+zero flag, which then shows every late commit, and it is cleared in the same
+slot. No commit addresses a store at or after its check. The drain of the
+leaving block starts in the clock after slot 13 and reads its flip states,
+whose last update landed at slot 10.
 
 A block is flagged uncorrectable when any of these holds:
 
@@ -519,30 +540,26 @@ A block is flagged uncorrectable when any of these holds:
 - a bank 0 column-part flip hit it while it was W0;
 - any of its fill writes carried an erasure mark;
 - it carries a start mark (it is the first block after ``rst_n`` or after a
-  discontinuity), or its successor does.
+  discontinuity), or its successor slot does.
 
 A pair that was never decoded has no retirement check. The two blocks around
 it are flagged by the last rule. Every block that is not flagged must equal
 the transmitted block.
 
-Early end: when ``GATE_EN`` is set and all five active stores are zero at any
-slot from 10 on, no further reads are issued in the interval. This changes no
-decision, because no decode in flight can then commit.
+Early end: when ``GATE_EN`` is set and the zero flags of all five active
+stores show zero at any slot from RETIRE_SLOT on, no further reads are issued
+in the interval. This changes no decision, because no decode in flight can
+then commit.
 
 Latency
 -------
 
-A block leaves the window once the sixth block after it has been filled, so
-its latency follows the arrival of the later blocks and never the error load.
-In steady traffic that is six intervals plus fixed pipeline delays, and the
-time from a block's last input symbol (on the latest lane) to its last payload
-bit must be at most 200 clocks at the maximum skew. The blocks in the window
-when the deskew resynchronizes wait through the synchronization gap, so this
-bound applies to blocks that are followed by seven blocks without a
-resynchronization in between. Those held blocks are flagged only when a rule of
-Retirement, drain and flags flags them (the block just before the
-start-marked block, erasures, a nonzero retirement), so a held block can leave
-unflagged later than 200 clocks after its last input symbol.
+A block leaves the window at the sixth shift after the one that its completing
+write makes, so its latency follows the shifts and never the error load. In
+steady traffic that is six intervals plus fixed pipeline delays. Through a
+resynchronization the forced shifts keep the cadence (see Flush). The time
+from a block's last input symbol (on the latest lane) to its last payload bit
+must be at most 200 clocks at the maximum skew, for every block.
 
 Start and discontinuity
 -----------------------
@@ -551,6 +568,33 @@ After ``rst_n`` no slot holds a block. The first block after ``rst_n``, and the
 first block after every discontinuity reported by the deskew, carries a start
 mark. The pair of a start-marked block with its predecessor is never decoded
 and never checked.
+
+Flush
+-----
+
+When the deskew read side decides to resynchronize (for any cause in Deskew
+and lane reorder), the frame it has just read is the last before the
+synchronization gap, and all six of its blocks are filled. The window flushes
+from the clock after the write that completes the last of them until the first
+write of the next block.
+
+While the window flushes, the scheduler makes a forced shift in every clock in
+which the 16 slots of the current interval have been issued and no write
+arrives. A forced shift takes no write. The filling slot that it passes over
+enters the window as W5, empty and start-marked, and the next slot becomes the
+filling slot. An empty slot is never filled, decoded, checked or drained, and
+every pair that holds one is never decoded. The block just before an empty
+slot is flagged by the last rule of Retirement, drain and flags, because its
+column pair was never checked.
+
+Forced shifts come every 16 clocks, so the blocks that were in the window leave
+one by one at or above the steady rate, and after seven forced shifts the
+window is empty. The first block after the gap carries the start mark and is
+filled into the filling slot that the last shift left. It finds the blocks that
+have not left yet below it, behind the empty slots of the gap. A block's first
+write ends the flush, so no forced shift ever cuts a block. An input that stops
+(``in_valid`` low) is a stall and not a discontinuity, and the blocks in the
+window wait for it.
 
 Output
 ------

@@ -141,6 +141,7 @@ module cfec_proof_top
   assign fill.erased = 1'b0;
   assign fill.discontinuity = 1'b0;
   assign fill.three_core = 1'b0;
+  assign fill.flush = 1'b0;
 
   // ROLES
   assign window_control.fill_slot = block_slot;

@@ -264,6 +264,8 @@ module cfec_interleaver
   assign write_erased = (!write_three_core && |word_erased[0]) || |touched;
 
   // FILL OUTPUT
+  assign fill.flush = 1'b0;
+
   always_ff @(posedge clk) begin
     if (write_pending) begin
       fill.rows <= rows_next;

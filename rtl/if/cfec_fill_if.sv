@@ -10,11 +10,14 @@ interface cfec_fill_if;
   logic erased;  // any bit of this write is erased or substituted
   logic discontinuity;  // first write of a frame after a resynchronization
   logic three_core;  // the write belongs to a three-core frame
+  logic flush;  // no write: the read side resynchronizes after the frame just written
 
   modport source(
-      output valid, rows, write_index, block_start, frame_start, erased, discontinuity, three_core
+      output valid, rows, write_index, block_start, frame_start, erased, discontinuity, three_core,
+      flush
   );
   modport sink(
-      input valid, rows, write_index, block_start, frame_start, erased, discontinuity, three_core
+      input valid, rows, write_index, block_start, frame_start, erased, discontinuity, three_core,
+      flush
   );
 endinterface

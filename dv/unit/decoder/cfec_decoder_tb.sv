@@ -195,6 +195,7 @@ module cfec_decoder_tb;
     fill.erased = 1'b0;
     fill.discontinuity = 1'b0;
     fill.three_core = 1'b0;
+    fill.flush = 1'b0;
 
     if (!$value$plusargs("case=%s", case_name)) case_name = "errors";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;

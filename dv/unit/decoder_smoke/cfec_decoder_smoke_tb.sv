@@ -97,6 +97,7 @@ module cfec_decoder_smoke_tb;
     fill.erased <= 1'b0;
     fill.discontinuity <= 1'b0;
     fill.three_core <= 1'b0;
+    fill.flush <= 1'b0;
   endtask
 
   task automatic send_block(input int index);

@@ -99,6 +99,7 @@ module cfec_window_tb;
     fill.erased = 1'b0;
     fill.discontinuity = 1'b0;
     fill.three_core = 1'b0;
+    fill.flush = 1'b0;
     control.drain_start = 1'b0;
     issue.advance = 1'b0;
     issue.slot_index = '0;
