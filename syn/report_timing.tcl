@@ -69,7 +69,12 @@ foreach corner $::env(CORNERS) {
     [sta::worst_slack -corner $corner -min]]
 }
 
+# CLOCK INSERTION DELAY
+# The smallest insertion delay at BC bounds the minimum input delay of the SDC.
 if {$stage eq "final"} {
+  foreach corner $::env(CORNERS) {
+    report_clock_latency -scenes $corner -digits 1 > $report_dir/final_clock_latency_$corner.rpt
+  }
   puts $summary "unrouted nets $unrouted"
 }
 close $summary
