@@ -95,12 +95,16 @@ operator. A point counts once, however many instances and builds contain it,
 and it is hit when any of them hit it. The full and reduced builds therefore
 add up on the same source lines.
 
-Exclusions are listed in ``dv/coverage_waivers.txt``, one file or line range
-per line, each with its reason. Only points that no simulation can hit are
-excluded: functions that set constants at elaboration, arms that the design
-cannot reach, and the simulation models of the platform macros. An exclusion
-that matches no point is reported, so that the list does not go stale when
-the RTL moves.
+Exclusions are listed in ``dv/coverage_waivers.txt``, one folder or line
+range per line, each with the code it excludes and its reason. Only points that
+no simulation can hit are excluded: functions that set constants at
+elaboration, arms that the design cannot reach, and the simulation models of
+the platform macros. A line range names the text of its first line and, for
+more than one line, of its last line after `` ... ``. A folder names a text
+that every file in it holds. ``make coverage`` fails, naming the waiver, when
+that text is no longer on those lines, because an edit that moves the RTL
+would otherwise exclude whatever lands there. An exclusion that matches no
+point is reported as a warning.
 
 Cover points are ``cover property`` statements in one bound module per unit
 (``rtl/checkers/cfec_cover_*.sv``, listed in ``rtl/cfec_covers.f``). They are

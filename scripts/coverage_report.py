@@ -27,24 +27,67 @@ def read_points(path):
     return points
 
 
-# A line naming a cover point excludes that point, with its reason
+# A line naming a cover point excludes that point, with its reason. A line
+# range names the text of its first line and, after " ... ", of its last line,
+# and a folder names a text that each of its files holds. A waiver whose text
+# is not in place waives nothing and fails the run, because the RTL has moved.
 def read_waivers(path, excluded):
     waivers = []
+    problems = []
     for number, line in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
         if not line.strip() or line.startswith("#"):
             continue
-        where, _, reason = line.partition("|")
-        if not reason.strip():
-            sys.exit(f"{path}:{number}: a waiver needs a reason after '|'")
-        if where.strip().startswith("c_"):
-            excluded[where.strip()] = reason.strip()
+        parts = line.split("|")
+        where = parts[0].strip()
+        reason = parts[-1].strip() if len(parts) > 1 else ""
+        if not reason:
+            sys.exit(f"{path}:{number}: a waiver needs a reason after its last '|'")
+        if where.startswith("c_"):
+            excluded[where] = reason
             continue
-        file_name, _, lines = where.strip().partition(":")
+
+        name = f"{path}:{number} ({where})"
+        code = "|".join(parts[1:-1]).strip()
+        if not code:
+            problems.append(f"waiver {name} names no code")
+            continue
+        file_name, _, lines = where.partition(":")
+        if not lines:
+            sources = [pathlib.Path(file_name)]
+            if file_name.endswith("/"):
+                sources = sorted(source for source in pathlib.Path(file_name).rglob("*")
+                                 if source.suffix in (".v", ".sv"))
+            if not sources or not all(source.is_file() for source in sources):
+                problems.append(f"waiver {name} names no source file")
+                continue
+            lacking = [str(source) for source in sources if code not in source.read_text()]
+            if lacking:
+                problems.append(f"waiver {name}: '{code}' is not in {' '.join(lacking)}")
+                continue
+            waivers.append([file_name, 0, 10**9, 0])
+            continue
+
         first, _, last = lines.partition("-")
-        low = int(first) if first else 0
-        high = int(last) if last else (low if first else 10**9)
-        waivers.append([file_name, low, high, 0])
-    return waivers
+        low = int(first)
+        high = int(last) if last else low
+        texts = [text.strip() for text in code.split(" ... ")]
+        if len(texts) != (1 if low == high else 2):
+            problems.append(f"waiver {name} needs the text of its first line"
+                            + ("" if low == high else " and, after ' ... ', of its last line"))
+            continue
+        source = []
+        if pathlib.Path(file_name).is_file():
+            source = pathlib.Path(file_name).read_text().splitlines()
+        moved = False
+        for line_number, text in zip((low, high), texts):
+            if line_number > len(source) or text not in source[line_number - 1]:
+                now = [index for index, current in enumerate(source, 1) if text in current]
+                problems.append(f"waiver {name}: line {line_number} does not hold '{text}'"
+                                + (f", which is now on line {now[0]}" if len(now) == 1 else ""))
+                moved = True
+        if not moved:
+            waivers.append([file_name, low, high, 0])
+    return waivers, problems
 
 
 # Files with procedural blocks, which always carry line points once elaborated.
@@ -75,8 +118,11 @@ def main():
 
     points = read_points(arguments.database)
     excluded = {}
-    waivers = read_waivers(arguments.waivers, excluded)
+    waivers, problems = read_waivers(arguments.waivers, excluded)
     failed = False
+    for problem in problems:
+        print(f"FAIL {problem}")
+        failed = True
 
     # LINES AND BRANCHES
     # A point counts once over all instances and builds, hit when any of them hit it.
