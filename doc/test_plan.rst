@@ -531,9 +531,12 @@ never in the design. ``mutants/table.tsv`` keeps every row drawn, with its file,
 line, class, old and new text, the test that must catch it and its state. The
 lines were drawn once with shuf from a fixed random source, across the units
 and half in control logic, and each fault comes from a fixed list of
-operators. Later draws only add rows. A row leaves the list run by
-``make mutants`` (``mutants/ci.list``) only when it does not build or its line
-is gone.
+operators. The draw takes only logic that reaches the netlist, so it skips
+declarations, loop headers, localparams, generate conditions and the bodies of
+functions that only those call. The table is committed before any run, and
+later draws only add rows. A row that does not build is a failure of the draw,
+never a kill, and it leaves the table, as does a row whose line is gone.
+``mutants/ci.list`` names the 30 rows that ``make mutants`` runs.
 
 ``make mutants`` first builds and runs every test that the rows name in a
 clean copy of its own, and each of those runs must pass. Every row is then

@@ -249,7 +249,7 @@ main() {
     [[ -n $(field "$id" 1) ]] || { echo "error: $id is not in $TABLE" >&2; exit 1; }
     case $(field "$id" 8) in
       equivalent*) provable+=("$id") ;;
-      waived* | dropped*) ;;
+      waived*) ;;
       *) runnable+=("$id") ;;
     esac
   done
@@ -282,7 +282,7 @@ main() {
     state=$(field "$id" 8)
     outcome=$(cat "$WORK/$id.result" 2>/dev/null || echo "did not run")
     case $state in
-      waived* | dropped*)
+      waived*)
         echo "SKIP $id $name: $state"
         continue
         ;;

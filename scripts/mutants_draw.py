@@ -16,8 +16,11 @@
 #  11. drop_lnot   drop a logical !
 #
 # Only code outside selects and cast widths is changed, so a fault never moves
-# a select out of range or changes a width. A bare reset test is left alone,
-# and declarations, loops and generate branches are never drawn.
+# a select out of range or changes a width. A bare reset test is left alone.
+# Only logic that reaches the netlist is drawn. Declarations, loop headers,
+# localparams, generate conditions and functions called only from those (or
+# from other such functions) run at elaboration, where a fault stops the build
+# or changes a constant.
 
 import argparse
 import pathlib
@@ -144,11 +147,14 @@ def is_control(target):
 
 
 SKIPPED_LINE = re.compile(
-    r"^\s*(`|//|logic\b|wire\b|reg\b|bit\b|int\b|integer\b|localparam\b|parameter\b|"
-    r"typedef\b|input\b|output\b|inout\b|module\b|endmodule\b|import\b|function\b|"
-    r"endfunction\b|task\b|for\s*\(|while\s*\(|assert\b|assume\b|cover\b|\$|\.\w+\s*\(|"
-    r"\w+_t\b|\w+_e\b)")
+    r"^\s*(`|//|logic\b|wire\b|reg\b|bit\b|int\b|integer\b|genvar\b|localparam\b|"
+    r"parameter\b|typedef\b|input\b|output\b|inout\b|module\b|endmodule\b|import\b|"
+    r"function\b|endfunction\b|task\b|for\s*\(|while\s*\(|assert\b|assume\b|cover\b|\$|"
+    r"\.\w+\s*\(|(\w+::)?\w+_t\b|(\w+::)?\w+_e\b)")
 GENERATE_IF = re.compile(r"\bbegin\s*:\s*g_")
+CONSTANT_STATEMENT = re.compile(r"^\s*(localparam|parameter)\b|^\s*for\s*\(\s*genvar\b")
+FUNCTION_START = re.compile(r"^\s*function\b")
+FUNCTION_END = re.compile(r"^\s*endfunction\b")
 RESET_CONDITION = re.compile(r"^\s*(end\s+)?(else\s+)?if\s*\(\s*!\s*(rst_n|presetn)\s*\)")
 IF_LINE = re.compile(r"^\s*(end\s+)?(else\s+)?if\s*\(")
 ASSIGN_LINE = re.compile(r"^\s*assign\s+([\w.\[\]:+\-*' ]+?)\s*=(?!=)")
@@ -346,42 +352,114 @@ OPERATORS = (op_eq_ne, op_relation, op_invert, op_logic, op_constant, op_bit, op
              op_negate, op_xor, op_add_sub, op_drop_lnot)
 
 
+def statement_open(code):
+    stripped = code.strip()
+    open_statement = not (stripped.endswith(";") or stripped.endswith("begin")
+                          or stripped.endswith("end") or stripped.endswith(":")
+                          or re.search(r"\bend\b|\bbegin\b\s*(:\s*\w+)?$", stripped)
+                          or re.match(r"end\w+\b", stripped))
+    if IF_LINE.match(code) and not stripped.endswith(")") and "begin" not in stripped:
+        open_statement = not stripped.endswith(";")
+    return open_statement
+
+
+def statements(text):
+    """Yield the (line number, code) pairs of every statement, comments removed."""
+    current = []
+    for number, line in enumerate(text.splitlines(), 1):
+        code, _ = split_comment(line)
+        if not code.strip():
+            continue
+        current.append((number, code))
+        if not statement_open(code):
+            yield current
+            current = []
+    if current:
+        yield current
+
+
+def function_name(code):
+    flat = code
+    while re.search(r"\[[^\[\]]*\]", flat):
+        flat = re.sub(r"\[[^\[\]]*\]", " ", flat)
+    match = re.search(r"(\w+)\s*\(", flat)
+    return match.group(1) if match else None
+
+
+def constant_lines(text):
+    """Line numbers of code that is evaluated at elaboration only."""
+    grouped = list(statements(text))
+
+    # Function bodies, from the header to endfunction
+    bodies = {}
+    header = None
+    for statement in grouped:
+        number, code = statement[0]
+        if header is None and FUNCTION_START.match(code):
+            header = (function_name(" ".join(line for _, line in statement)), number)
+        elif header is not None and FUNCTION_END.match(code):
+            if header[0]:
+                bodies[header[0]] = range(header[1], number + 1)
+            header = None
+
+    # Functions reached from logic, directly or through other functions
+    calls = {name: [] for name in bodies}
+    for statement in grouped:
+        code = " ".join(line for _, line in statement)
+        number = statement[0][0]
+        constant = bool(CONSTANT_STATEMENT.match(code) or GENERATE_IF.search(statement[-1][1]))
+        caller = next((other for other, lines in bodies.items() if number in lines), None)
+        for name in bodies:
+            if caller != name and re.search(rf"\b{name}\s*\(", code):
+                calls[name].append((constant, caller))
+    in_logic = set()
+    changed = True
+    while changed:
+        changed = False
+        for name in set(bodies) - in_logic:
+            if any(not constant and (caller is None or caller in in_logic)
+                   for constant, caller in calls[name]):
+                in_logic.add(name)
+                changed = True
+
+    lines = set()
+    for name in set(bodies) - in_logic:
+        lines.update(bodies[name])
+    for statement in grouped:
+        code = " ".join(line for _, line in statement)
+        if CONSTANT_STATEMENT.match(code) or GENERATE_IF.search(statement[-1][1]):
+            lines.update(number for number, _ in statement)
+    return lines
+
+
 def candidates(path, text, context):
     """Yield (line number, class, old line, new line) for every line a fault fits."""
-    target = ""
-    open_statement = False
-    declaration = False
-    for number, line in enumerate(text.splitlines(), 1):
-        code, comment = split_comment(line)
-        stripped = code.strip()
-        if not stripped:
-            continue
-        skipped = SKIPPED_LINE.match(code) or GENERATE_IF.search(code)
+    source = text.splitlines()
+    constant = constant_lines(text)
+    for statement in statements(text):
+        first_code = statement[0][1]
 
         # Statement owner for continuation lines
-        if not open_statement:
-            declaration = bool(skipped)
-            if IF_LINE.match(code) or CASE_LINE.match(code):
-                target = "condition"
-            else:
-                match = (ASSIGN_LINE.match(code) or NONBLOCKING_LINE.match(code)
-                         or BLOCKING_LINE.match(code))
-                target = match.group(1) if match else ""
-        open_statement = not (stripped.endswith(";") or stripped.endswith("begin")
-                              or stripped.endswith("end") or stripped.endswith(":")
-                              or re.search(r"\bend\b|\bbegin\b\s*(:\s*\w+)?$", stripped))
-        if IF_LINE.match(code) and not stripped.endswith(")") and "begin" not in stripped:
-            open_statement = not stripped.endswith(";")
-        if skipped or declaration:
+        if SKIPPED_LINE.match(first_code):
             continue
+        if IF_LINE.match(first_code) or CASE_LINE.match(first_code):
+            target = "condition"
+        else:
+            match = (ASSIGN_LINE.match(first_code) or NONBLOCKING_LINE.match(first_code)
+                     or BLOCKING_LINE.match(first_code))
+            target = match.group(1) if match else ""
 
-        start = expression_start(code)
-        for operator in OPERATORS:
-            new_code = operator(code, start, context)
-            if new_code is not None and new_code != code:
-                yield (number, "control" if is_control(target) else "datapath", line.strip(),
-                       (new_code + comment).strip())
-                break
+        for number, code in statement:
+            if number in constant or SKIPPED_LINE.match(code):
+                continue
+            comment = split_comment(source[number - 1])[1]
+            start = expression_start(code)
+            for operator in OPERATORS:
+                new_code = operator(code, start, context)
+                if new_code is not None and new_code != code:
+                    yield (number, "control" if is_control(target) else "datapath",
+                           source[number - 1].strip(), (new_code + comment).strip())
+                    break
 
 
 def read_table():
