@@ -11,14 +11,15 @@ set_clock_uncertainty -hold 10 [get_clocks clk]
 # The integrator's logic is given 30 percent of the period on each side.
 # The negative minimum output delay stands for the hold time of the receiving
 # flop.
-# The minimum input delay is 10 percent of the period because the flops that
-# drive our inputs hang on the same balanced clock tree as our own, whose
-# insertion delay in a unit is about 110 ps at BC and 250 ps at WC. Measured
-# from an ideal clock edge, their data cannot change sooner than that. A few
-# picoseconds here instead make the flow pad every input path of a gated unit
-# with about 200 ps of hold buffers.
+# The flops that drive our inputs hang on the same balanced clock tree as our
+# own, so measured from an ideal clock edge their data cannot change sooner
+# than the clock insertion delay. The minimum input delay is therefore set just
+# below the smallest insertion delay that the unit layouts of make pnr
+# measured, about 110 ps at BC and 250 ps at WC (Known issues in the README).
+# A few picoseconds here instead make the flow pad every input path of a gated
+# unit with about 200 ps of hold buffers.
 set input_delay_max [expr {0.3 * $clk_period}]
-set input_delay_min [expr {0.1 * $clk_period}]
+set input_delay_min 100
 set output_delay_max [expr {0.3 * $clk_period}]
 set output_delay_min -10
 
