@@ -133,7 +133,7 @@ Run and results
 
 No store reads another, so each store's invariant is inductive on its own. The
 proof runs one task per store, each as its own SymbiYosys run with its own
-time limit of 900 s and as many at a time as there are cores, because eight
+time limit of 600 s and no more at a time than there are cores, because eight
 small inductions finish in a few minutes where one induction over all 64
 entries gave no answer in eight. The clocked assertions sample one clock late, so depth 2 is a
 one-step induction of the sampled values.
@@ -334,13 +334,22 @@ is a k-induction of depth 5 with smtbmc and bitwuzla. The checker runs in
 Runs
 ----
 
-``make formal`` starts every proof as its own SymbiYosys run, as many at a
-time as there are cores, each with its own time limit. A run that fails,
-errors or runs out of time fails the target. The times below are from the
-``make formal`` step of one ``.ci/run`` on a clean clone, eleven runs on 8
-cores with two layouts and two syntheses beside them. Earlier runs at a load
-of about 57 took several times longer, and the store runs then hit their
-900 s limit. The new runs have a limit of 1,800 s.
+``make formal`` starts every proof as its own SymbiYosys run, no more at a
+time than there are cores (``nproc``, or fewer with ``FORMAL_JOBS``). Each run
+is held to one process at a time (``sby -j 1``), so the base case and the
+induction step of a prove task take turns. Each run has a time limit of 600 s
+from its own start, which is shorter than the limits in the sby files. A run
+that fails, errors, runs out of time or leaves a property undecided fails the
+target.
+
+The times below are from the ``make formal`` step of one ``.ci/run`` on a
+clean clone, eleven runs on 8 cores with two layouts and two syntheses beside
+them. We also ran ``scripts/formal.sh`` with ``FORMAL_JOBS=2``, two runs at a
+time on a machine shared with other jobs at a load average of about 30. Every run
+passed, the store tasks in 152 to 271 s, ``flip_order`` in 219 s,
+``sched_latency`` in 36 s and ``output_order`` in 21 s, and the whole target
+in about 20 minutes. The 600 s limit leaves more than twice the longest of
+these.
 
 .. list-table::
    :header-rows: 1
