@@ -15,6 +15,7 @@ rtl/decoder/cfec_arbiter_prefix_count.sv
 rtl/decoder/cfec_arbiter_budget_lane.sv
 rtl/decoder/cfec_arbiter_budget.sv
 rtl/decoder/cfec_arbiter_flip_decode.sv
+rtl/decoder/cfec_arbiter_stale_route.sv
 rtl/decoder/cfec_arbiter_commit_ports.sv
 rtl/decoder/cfec_commit_arbiter.sv
 rtl/checkers/cfec_flip_order_checker.sv

@@ -37,6 +37,7 @@ rtl/decoder/cfec_synd_store_slot.sv
 rtl/decoder/cfec_synd_store.sv
 rtl/decoder/cfec_sched.sv
 rtl/decoder/cfec_arbiter_flip_decode.sv
+rtl/decoder/cfec_arbiter_stale_route.sv
 rtl/decoder/cfec_arbiter_budget_lane.sv
 rtl/decoder/cfec_arbiter_prefix_count.sv
 rtl/decoder/cfec_arbiter_budget.sv

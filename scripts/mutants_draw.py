@@ -72,6 +72,7 @@ TESTS = {
     "rtl/decoder/cfec_arbiter_flip_decode.sv": "decoder_errors_n32",
     "rtl/decoder/cfec_arbiter_popcount.sv": "decoder_errors_n32",
     "rtl/decoder/cfec_arbiter_prefix_count.sv": "arbiter_budget",
+    "rtl/decoder/cfec_arbiter_stale_route.sv": "arbiter_n32",
     "rtl/output/cfec_deframer_shifter.sv": "output_n32",
 }
 
@@ -111,6 +112,7 @@ UNITS = {
     "cfec_arbiter_flip_decode": "scheduler",
     "cfec_arbiter_popcount": "scheduler",
     "cfec_arbiter_prefix_count": "scheduler",
+    "cfec_arbiter_stale_route": "scheduler",
     "cfec_deframer_shifter": "deframer",
 }
 

@@ -9,15 +9,18 @@ module cfec_commit_arbiter_checker
     input logic                                                 advance,
     input logic [     BANKS-1:0][ENGINE_LANES-1:0]              eligible,
     input logic [     BANKS-1:0][ENGINE_LANES-1:0]              admitted,
+    input logic [     BANKS-1:0][ENGINE_LANES-1:0]              select_admitted,
+    input logic [     BANKS-1:0][ENGINE_LANES-1:0]              left,
     input logic [     BANKS-1:0][ENGINE_LANES-1:0]              granted,
     input logic [     BANKS-1:0][ENGINE_LANES-1:0][COUNT_W-1:0] row_needs,
     input logic [     BANKS-1:0][ENGINE_LANES-1:0][COUNT_W-1:0] column_needs,
-    input logic                                                 pending,
     input logic [FLIP_PORTS-1:0]                                flip_valid
 );
 
   logic started = 1'b0;
   logic [BANKS-1:0][ENGINE_LANES-1:0] reference;
+  logic [BANKS-1:0][ENGINE_LANES-1:0][COUNT_W-1:0] select_row_needs;
+  logic [BANKS-1:0][ENGINE_LANES-1:0][COUNT_W-1:0] select_column_needs;
   int granted_flips[BANKS][2];  // flips of the last granted decodes per bank and part
   int port_flips[BANKS][2];
 
@@ -53,9 +56,12 @@ module cfec_commit_arbiter_checker
     end
   end
 
-  // Flips of the granted decodes, to meet their ports one clock later
+  // Needs of the select stage, and flips of the granted decodes to meet their
+  // ports in the next issue slot
   always_ff @(posedge clk) begin
     if (advance) begin
+      select_row_needs <= row_needs;
+      select_column_needs <= column_needs;
       for (int bank = 0; bank < BANKS; bank++) begin
         int row_flips;
         int column_flips;
@@ -63,8 +69,8 @@ module cfec_commit_arbiter_checker
         column_flips = 0;
         for (int lane = 0; lane < ENGINE_LANES; lane++) begin
           if (granted[bank][lane]) begin
-            row_flips += int'(row_needs[bank][lane]);
-            column_flips += int'(column_needs[bank][lane]);
+            row_flips += int'(select_row_needs[bank][lane]);
+            column_flips += int'(select_column_needs[bank][lane]);
           end
         end
         granted_flips[bank][FLIP_ROW_PART] <= row_flips;
@@ -74,7 +80,7 @@ module cfec_commit_arbiter_checker
   end
 
   always @(posedge clk) begin
-    if (rst_n && started && pending) begin
+    if (rst_n && started && advance) begin
       for (int bank = 0; bank < BANKS; bank++) begin
         for (int part = 0; part < 2; part++) begin
           a_every_flip_on_a_port :
@@ -99,23 +105,32 @@ module cfec_commit_arbiter_checker
   assert property (@(posedge clk) disable iff (!rst_n || !started) admitted == reference)
   else $error("budget admitted %h, lane order gives %h", admitted, reference);
 
-  a_granted_were_admitted :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) (granted & ~admitted) == '0)
-  else $error("a decode was granted without passing the budget");
+  a_late_drops_after_budget :
+  assert property (@(posedge clk) disable iff (!rst_n || !started) (left & ~select_admitted) == '0)
+  else $error("a decode passed the late stale rule without passing the budget");
+
+  a_granted_were_left :
+  assert property (@(posedge clk) disable iff (!rst_n || !started) (granted & ~left) == '0)
+  else $error("a decode was granted after a stale or budget drop");
+
+  a_no_commit_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !advance |-> flip_valid == '0)
+  else $error("flip ports driven outside an issue slot");
 
 endmodule
 
 bind cfec_commit_arbiter cfec_commit_arbiter_checker #(
     .COUNT_W(COUNT_W)
 ) u_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .advance     (issue.advance),
-    .eligible    (eligible),
-    .admitted    (admitted),
-    .granted     (granted),
-    .row_needs   (row_needs),
-    .column_needs(column_needs),
-    .pending     (pending),
-    .flip_valid  (flips.valid)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .advance        (issue.advance),
+    .eligible       (eligible),
+    .admitted       (admitted),
+    .select_admitted(select_admitted),
+    .left           (left),
+    .granted        (granted),
+    .row_needs      (budget_row_needs),
+    .column_needs   (budget_column_needs),
+    .flip_valid     (flips.valid)
 );

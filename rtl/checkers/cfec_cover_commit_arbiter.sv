@@ -1,60 +1,67 @@
-// Cover points of the three arbitration drops.
+// Cover points of the arbitration drops.
 module cfec_cover_commit_arbiter
   import cfec_pkg::*;
 #(
-    parameter  int DECODE_W = 1 + SYND_W + 2 * (2 + ROW_W),
-    localparam int DECODES  = BANKS * ENGINE_LANES
+    localparam int DECODES = BANKS * ENGINE_LANES
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        advance,
-    input logic                        after_shift,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic [DECODES*DECODE_W-1:0] selecting,    // only the valid bit of each decode is used
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic [         DECODES-1:0] early_stale,
-    input logic [         DECODES-1:0] late_stale,
-    input logic [         DECODES-1:0] eligible,
-    input logic [         DECODES-1:0] admitted,
-    input logic [         DECODES-1:0] granted
+    input logic               clk,
+    input logic               rst_n,
+    input logic               advance,
+    input logic               budget_far_shift,  // a shift two slots before the budget read
+    input logic               select_near_shift,
+    input logic [DECODES-1:0] valid,              // budget stage
+    input logic [DECODES-1:0] early_stale,
+    input logic [DECODES-1:0] eligible,
+    input logic [DECODES-1:0] admitted,
+    input logic [DECODES-1:0] far_stale,
+    input logic [DECODES-1:0] select_admitted,
+    input logic [DECODES-1:0] late_stale,
+    input logic [DECODES-1:0] left,
+    input logic [DECODES-1:0] granted
 );
-
-  logic [DECODES-1:0] valid;
-
-  always_comb begin
-    for (int decode = 0; decode < DECODES; decode++) begin
-      valid[decode] = selecting[decode*DECODE_W+DECODE_W-1];
-    end
-  end
 
   c_stale_drop_touched :
   cover property (@(posedge clk) rst_n && advance && |(valid & early_stale));
 
-  c_stale_drop_last_commit :
-  cover property (@(posedge clk) rst_n && advance && |(valid & late_stale & ~early_stale));
-
-  c_stale_drop_across_shift :
-  cover property (@(posedge clk) rst_n && advance && after_shift && |(valid & late_stale));
-
   c_budget_drop :
   cover property (@(posedge clk) rst_n && advance && |(eligible & ~admitted));
 
+  c_late_drop_two_slots :
+  cover property (@(posedge clk) rst_n && advance && |(admitted & far_stale));
+
+  c_late_drop_two_slots_across_shift :
+  cover property (@(posedge clk) rst_n && advance && budget_far_shift && |(admitted & far_stale));
+
+  c_late_drop_one_slot :
+  cover property (@(posedge clk) rst_n && advance && |(select_admitted & late_stale));
+
+  c_late_drop_one_slot_across_shift :
+  cover property (@(posedge clk) rst_n && advance && select_near_shift
+      && |(select_admitted & late_stale));
+
+  // A late drop keeps the budget it took, so a later lane that missed it stays out
+  c_late_drop_after_budget_drop :
+  cover property (@(posedge clk) rst_n && advance && |(admitted & far_stale)
+      && |(eligible & ~admitted));
+
   c_same_slot_drop :
-  cover property (@(posedge clk) rst_n && advance && |(admitted & ~granted));
+  cover property (@(posedge clk) rst_n && advance && |(left & ~granted));
 
 endmodule
 
-bind cfec_commit_arbiter cfec_cover_commit_arbiter #(
-    .DECODE_W($bits(decode_t))
-) u_cover (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .advance    (issue.advance),
-    .after_shift(select_context.slot_index == '0),
-    .selecting  (selecting),
-    .early_stale(select_early_stale),
-    .late_stale (late_stale),
-    .eligible   (eligible),
-    .admitted   (admitted),
-    .granted    (granted)
+bind cfec_commit_arbiter cfec_cover_commit_arbiter u_cover (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .advance          (issue.advance),
+    .budget_far_shift (budget_far_shift),
+    .select_near_shift(select_near_shift),
+    .valid            (budget_valid),
+    .early_stale      (budget_early_stale),
+    .eligible         (eligible),
+    .admitted         (admitted),
+    .far_stale        (far_stale),
+    .select_admitted  (select_admitted),
+    .late_stale       (late_stale),
+    .left             (left),
+    .granted          (granted)
 );

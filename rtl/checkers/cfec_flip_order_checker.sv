@@ -14,8 +14,8 @@ module cfec_flip_order_checker
     input logic [SYND_W-1:0]     choice        // free bits that pick the watched port
 );
 
-  // A decode read at slot t commits in the clock after slot t+10, so two
-  // commits fewer than this many slots apart come from overlapping decodes
+  // A decode read at slot t flips in the issue slot after slot t+11, so two
+  // flips fewer than this many slots apart come from overlapping decodes
   localparam int COMMIT_DELAY = DECODE_DEPTH + 1;
   localparam int AGE_W = $clog2(COMMIT_DELAY + 1);
 

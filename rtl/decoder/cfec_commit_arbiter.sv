@@ -1,4 +1,4 @@
-// Commit arbiter: stale drop, flip budget and same-slot rule, then the commit ports.
+// Commit arbiter: stale drops, flip budget and same-slot rule, then the commit ports.
 module cfec_commit_arbiter
   import cfec_pkg::*;
 (
@@ -44,7 +44,6 @@ module cfec_commit_arbiter
 
   typedef decode_t [BANKS-1:0][ENGINE_LANES-1:0] decode_array_t;
   typedef logic [BANKS-1:0][ENGINE_LANES-1:0] lane_mask_t;
-  typedef logic [BANKS-1:0][ENGINE_LANES-1:0][ENGINE_LANES-1:0] lane_matrix_t;
   typedef logic [BANKS-2:0][ENGINE_LANES-1:0][ENGINE_LANES-1:0] pair_matrix_t;
 
   function automatic count_t part_need(input flip_t [1:0] flip, input logic row_part);
@@ -61,7 +60,7 @@ module cfec_commit_arbiter
   // READ CONTEXT
   // Decodes leave the engines without store or slot numbers, so the context of
   // each read travels alongside.
-  localparam int READ_STAGES = CONTEXT_STAGES - 2;
+  localparam int READ_STAGES = CONTEXT_STAGES - 3;
 
   context_t [CONTEXT_STAGES-1:0] contexts;
   logic [READ_STAGES-1:0][BANKS-1:0] reads;
@@ -88,14 +87,26 @@ module cfec_commit_arbiter
 
   logic [BANKS-1:0] candidate_reads;  // reads of the candidates on the bank ports
   context_t check_context;
-  // Only the cover module reads the slot index of the select stage
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2:0] budget_tile;
+  logic [3:0] budget_slot_index;
   context_t select_context;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign candidate_reads = reads[READ_STAGES-1];
-  assign check_context   = contexts[CONTEXT_STAGES-2];
+  assign check_context   = contexts[CONTEXT_STAGES-3];
+  assign budget_tile = contexts[CONTEXT_STAGES-2].tile;
+  assign budget_slot_index = contexts[CONTEXT_STAGES-2].slot_index;
   assign select_context  = contexts[CONTEXT_STAGES-1];
+
+  // A shift lies between reads one or two slots apart
+  logic check_far_shift;  // check stage and select stage
+  logic budget_far_shift;
+  logic budget_near_shift;  // budget stage and select stage
+  logic select_near_shift;
+
+  assign check_far_shift   = check_context.slot_index < 4'd2;
+  assign budget_far_shift  = budget_slot_index < 4'd2;
+  assign budget_near_shift = budget_slot_index == '0;
+  assign select_near_shift = select_context.slot_index == '0;
 
   // CANDIDATE CAPTURE
   decode_array_t arriving;
@@ -118,32 +129,143 @@ module cfec_commit_arbiter
   end
 
   decode_array_t checking;  // read at t, during slot t+9
-  decode_array_t selecting;  // read at t, during slot t+10
+  decode_array_t budgeting;  // during slot t+10
+  decode_array_t selecting;  // during slot t+11
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int bank = 0; bank < BANKS; bank++) begin
         for (int lane = 0; lane < ENGINE_LANES; lane++) begin
-          checking[bank][lane].valid <= 1'b0;
+          checking[bank][lane].valid  <= 1'b0;
+          budgeting[bank][lane].valid <= 1'b0;
+          selecting[bank][lane].valid <= 1'b0;
         end
       end
     end else if (issue.advance) begin
-      checking <= arriving;
+      checking  <= arriving;
+      budgeting <= checking;
+      selecting <= budgeting;
+    end
+  end
+
+  // FLIP LANES
+  // Flip positions to lanes of one tile. Bank b meets the row part of bank b-1
+  // or b and the column part of bank b+1 or b+2, and its neighbour above in
+  // the same slot.
+  typedef logic [ENGINE_LANES-1:0][ENGINE_LANES-1:0] bank_matrix_t;
+  typedef logic [ENGINE_LANES*ENGINE_LANES-1:0] flat_matrix_t;
+
+  flat_matrix_t [BANKS-1:0] far_row_lanes;  // select stage on the check tile
+  flat_matrix_t [BANKS-1:1] far_column_lanes;
+  flat_matrix_t [BANKS-1:0] near_row_lanes;  // select stage on the budget tile
+  flat_matrix_t [BANKS-1:1] near_column_lanes;
+  bank_matrix_t [BANKS-2:0] budget_row_lanes;  // budget stage on its own tile
+  bank_matrix_t [BANKS-1:1] budget_column_lanes;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_decode_bank
+    for (genvar lane = 0; lane < ENGINE_LANES; lane++) begin : g_decode_lane
+      logic [1:0] budget_valid;
+      logic [1:0] budget_row_part;
+      row_t [1:0] budget_offset;
+      logic [1:0] select_valid;
+      logic [1:0] select_row_part;
+      row_t [1:0] select_offset;
+      logic [ENGINE_LANES-1:0] far_row;
+      logic [ENGINE_LANES-1:0] near_row;
+
+      for (genvar index = 0; index < 2; index++) begin : g_flip
+        assign budget_valid[index] = budgeting[bank][lane].flip[index].valid;
+        assign budget_row_part[index] = budgeting[bank][lane].flip[index].row_part;
+        assign budget_offset[index] = budgeting[bank][lane].flip[index].offset;
+        assign select_valid[index] = selecting[bank][lane].flip[index].valid;
+        assign select_row_part[index] = selecting[bank][lane].flip[index].row_part;
+        assign select_offset[index] = selecting[bank][lane].flip[index].offset;
+      end
+
+      cfec_arbiter_flip_decode #(
+          .ROW_PART(1'b1)
+      ) u_far_row (
+          .flip_valid   (select_valid),
+          .flip_row_part(select_row_part),
+          .flip_offset  (select_offset),
+          .tile         (check_context.tile),
+          .lanes        (far_row)
+      );
+
+      cfec_arbiter_flip_decode #(
+          .ROW_PART(1'b1)
+      ) u_near_row (
+          .flip_valid   (select_valid),
+          .flip_row_part(select_row_part),
+          .flip_offset  (select_offset),
+          .tile         (budget_tile),
+          .lanes        (near_row)
+      );
+
+      assign far_row_lanes[bank][lane*ENGINE_LANES+:ENGINE_LANES]  = far_row;
+      assign near_row_lanes[bank][lane*ENGINE_LANES+:ENGINE_LANES] = near_row;
+
+      if (bank < BANKS - 1) begin : g_budget_row
+        cfec_arbiter_flip_decode #(
+            .ROW_PART(1'b1)
+        ) u_decode (
+            .flip_valid   (budget_valid),
+            .flip_row_part(budget_row_part),
+            .flip_offset  (budget_offset),
+            .tile         (budget_tile),
+            .lanes        (budget_row_lanes[bank][lane])
+        );
+      end
+
+      if (bank > 0) begin : g_column
+        logic [ENGINE_LANES-1:0] far_column;
+        logic [ENGINE_LANES-1:0] near_column;
+
+        cfec_arbiter_flip_decode #(
+            .ROW_PART(1'b0)
+        ) u_budget (
+            .flip_valid   (budget_valid),
+            .flip_row_part(budget_row_part),
+            .flip_offset  (budget_offset),
+            .tile         (budget_tile),
+            .lanes        (budget_column_lanes[bank][lane])
+        );
+
+        cfec_arbiter_flip_decode #(
+            .ROW_PART(1'b0)
+        ) u_far (
+            .flip_valid   (select_valid),
+            .flip_row_part(select_row_part),
+            .flip_offset  (select_offset),
+            .tile         (check_context.tile),
+            .lanes        (far_column)
+        );
+
+        cfec_arbiter_flip_decode #(
+            .ROW_PART(1'b0)
+        ) u_near (
+            .flip_valid   (select_valid),
+            .flip_row_part(select_row_part),
+            .flip_offset  (select_offset),
+            .tile         (budget_tile),
+            .lanes        (near_column)
+        );
+
+        assign far_column_lanes[bank][lane*ENGINE_LANES+:ENGINE_LANES]  = far_column;
+        assign near_column_lanes[bank][lane*ENGINE_LANES+:ENGINE_LANES] = near_column;
+      end
     end
   end
 
   // CHECK STAGE
   // Updates that landed up to the end of slot t+8 come from the touched flags.
-  // The commit of the read one slot earlier lands at the end of slot t+9, so
-  // its hits are worked out here from its flips and applied once its final
-  // drops are known. Across a shift every pair moves down one bank.
+  // The select stage holds the read of slot t-2, whose commit lands at the end
+  // of slot t+9, so its hits on this tile are worked out here.
   lane_mask_t early_stale;
-  lane_matrix_t row_hits;  // [bank][source lane][lane]
-  lane_matrix_t column_hits;
-  pair_matrix_t same_slot_conflicts;  // [bank b][lane of b][lane of b+1]
-  logic check_after_shift;
-
-  assign check_after_shift = check_context.slot_index == '0;
+  count_t [BANKS-1:0][ENGINE_LANES-1:0] row_needs;
+  count_t [BANKS-1:0][ENGINE_LANES-1:0] column_needs;
+  flat_matrix_t [BANKS-1:0] far_row_hits;  // [bank][source lane][lane]
+  flat_matrix_t [BANKS-1:0] far_column_hits;
 
   assign commit.lookup_parity = check_context.slot_index[3];
   assign commit.lookup_tile = check_context.tile;
@@ -155,171 +277,69 @@ module cfec_commit_arbiter
 
   assign early_stale = commit.lookup_touched;
 
-  // Flip positions to lanes of the checked tile. Bank b meets the row part
-  // of bank b-1 or b and the column part of bank b+1 or b+2, and its
-  // neighbour above in the same slot.
-  typedef logic [ENGINE_LANES-1:0][ENGINE_LANES-1:0] bank_matrix_t;
-
-  bank_matrix_t [BANKS-2:0] checking_row_lanes;  // [bank][lane][lane hit]
-  bank_matrix_t [BANKS-1:1] checking_column_lanes;
-  bank_matrix_t [BANKS-1:0] selecting_row_lanes;
-  bank_matrix_t [BANKS-1:1] selecting_column_lanes;
-
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_decode_bank
-    for (genvar lane = 0; lane < ENGINE_LANES; lane++) begin : g_decode_lane
-      logic [1:0] checking_valid;
-      logic [1:0] checking_row_part;
-      row_t [1:0] checking_offset;
-      logic [1:0] selecting_valid;
-      logic [1:0] selecting_row_part;
-      row_t [1:0] selecting_offset;
-
-      for (genvar index = 0; index < 2; index++) begin : g_flip
-        assign checking_valid[index] = checking[bank][lane].flip[index].valid;
-        assign checking_row_part[index] = checking[bank][lane].flip[index].row_part;
-        assign checking_offset[index] = checking[bank][lane].flip[index].offset;
-        assign selecting_valid[index] = selecting[bank][lane].flip[index].valid;
-        assign selecting_row_part[index] = selecting[bank][lane].flip[index].row_part;
-        assign selecting_offset[index] = selecting[bank][lane].flip[index].offset;
-      end
-
-      if (bank < BANKS - 1) begin : g_checking_row
-        cfec_arbiter_flip_decode #(
-            .ROW_PART(1'b1)
-        ) u_decode (
-            .flip_valid   (checking_valid),
-            .flip_row_part(checking_row_part),
-            .flip_offset  (checking_offset),
-            .tile         (check_context.tile),
-            .lanes        (checking_row_lanes[bank][lane])
-        );
-      end
-
-      if (bank > 0) begin : g_checking_column
-        cfec_arbiter_flip_decode #(
-            .ROW_PART(1'b0)
-        ) u_decode (
-            .flip_valid   (checking_valid),
-            .flip_row_part(checking_row_part),
-            .flip_offset  (checking_offset),
-            .tile         (check_context.tile),
-            .lanes        (checking_column_lanes[bank][lane])
-        );
-
-        cfec_arbiter_flip_decode #(
-            .ROW_PART(1'b0)
-        ) u_selecting_column (
-            .flip_valid   (selecting_valid),
-            .flip_row_part(selecting_row_part),
-            .flip_offset  (selecting_offset),
-            .tile         (check_context.tile),
-            .lanes        (selecting_column_lanes[bank][lane])
-        );
-      end
-
-      cfec_arbiter_flip_decode #(
-          .ROW_PART(1'b1)
-      ) u_selecting_row (
-          .flip_valid   (selecting_valid),
-          .flip_row_part(selecting_row_part),
-          .flip_offset  (selecting_offset),
-          .tile         (check_context.tile),
-          .lanes        (selecting_row_lanes[bank][lane])
-      );
-    end
-  end
-
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_hits
-    if (bank == 0) begin : g_row_first
-      assign row_hits[bank] = check_after_shift ? selecting_row_lanes[bank] : '0;
-    end else begin : g_row
-      assign row_hits[bank] = check_after_shift ? selecting_row_lanes[bank]
-          : selecting_row_lanes[bank-1];
-    end
-
-    if (bank + 2 < BANKS) begin : g_column
-      assign column_hits[bank] = check_after_shift ? selecting_column_lanes[bank+2]
-          : selecting_column_lanes[bank+1];
-    end else if (bank + 1 < BANKS) begin : g_column_next
-      assign column_hits[bank] = check_after_shift ? '0 : selecting_column_lanes[bank+1];
-    end else begin : g_column_last
-      assign column_hits[bank] = '0;
-    end
-  end
-
-  // Bank b and b+1 share only the diagonal tile of W(b+1)
   always_comb begin
-    for (int bank = 0; bank < BANKS - 1; bank++) begin
-      for (int lower = 0; lower < ENGINE_LANES; lower++) begin
-        for (int upper = 0; upper < ENGINE_LANES; upper++) begin
-          same_slot_conflicts[bank][lower][upper] = checking_row_lanes[bank][lower][upper]
-              || checking_column_lanes[bank+1][upper][lower];
-        end
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int lane = 0; lane < ENGINE_LANES; lane++) begin
+        row_needs[bank][lane] = part_need(checking[bank][lane].flip, 1'b1);
+        column_needs[bank][lane] = part_need(checking[bank][lane].flip, 1'b0);
       end
     end
   end
 
-  lane_mask_t   select_early_stale;
-  lane_matrix_t select_row_hits;
-  lane_matrix_t select_column_hits;
-  pair_matrix_t select_conflicts;
+  cfec_arbiter_stale_route #(
+      .WIDTH(ENGINE_LANES * ENGINE_LANES)
+  ) u_far_hits (
+      .after_shift   (check_far_shift),
+      .row_updates   (far_row_lanes),
+      .column_updates(far_column_lanes),
+      .row_stale     (far_row_hits),
+      .column_stale  (far_column_hits)
+  );
+
+  lane_mask_t budget_early_stale;
+  count_t [BANKS-1:0][ENGINE_LANES-1:0] budget_row_needs;
+  count_t [BANKS-1:0][ENGINE_LANES-1:0] budget_column_needs;
+  flat_matrix_t [BANKS-1:0] budget_far_row_hits;
+  flat_matrix_t [BANKS-1:0] budget_far_column_hits;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int bank = 0; bank < BANKS; bank++) begin
-        for (int lane = 0; lane < ENGINE_LANES; lane++) begin
-          selecting[bank][lane].valid <= 1'b0;
-        end
-      end
-    end else if (issue.advance) begin
-      selecting <= checking;
-      select_early_stale <= early_stale;
-      select_row_hits <= row_hits;
-      select_column_hits <= column_hits;
-      select_conflicts <= same_slot_conflicts;
+    if (issue.advance) begin
+      budget_early_stale <= early_stale;
+      budget_row_needs <= row_needs;
+      budget_column_needs <= column_needs;
+      budget_far_row_hits <= far_row_hits;
+      budget_far_column_hits <= far_column_hits;
     end
   end
 
-  // SELECT STAGE
-  count_t [BANKS-1:0][ENGINE_LANES-1:0] row_needs;
-  count_t [BANKS-1:0][ENGINE_LANES-1:0] column_needs;
-  lane_mask_t committed;  // decodes of the commit register, read one slot earlier
-  lane_mask_t row_committed;  // committed decodes of the bank that the row hits came from
-  lane_mask_t column_committed;
-  lane_mask_t late_stale;
+  // BUDGET STAGE
+  // Every input of the scan comes from a flop. The late stale drops come after
+  // it in the select stage, so that no path from the registered grants runs
+  // through a scan.
   lane_mask_t eligible;
   lane_mask_t admitted;  // after rules 1 and 2
-  lane_mask_t granted;  // after rule 3
   budget_t [BANKS-1:0][ENGINE_LANES-1:0] budget_before;
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_select_bank
-    for (genvar lane = 0; lane < ENGINE_LANES; lane++) begin : g_select_lane
-      logic [ENGINE_LANES-1:0] row_sources;  // source lanes whose commit hits this lane
-      logic [ENGINE_LANES-1:0] column_sources;
+  lane_mask_t budget_valid;
 
-      for (genvar source_lane = 0; source_lane < ENGINE_LANES; source_lane++) begin : g_source
-        assign row_sources[source_lane] = select_row_hits[bank][source_lane][lane];
-        assign column_sources[source_lane] = select_column_hits[bank][source_lane][lane];
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int lane = 0; lane < ENGINE_LANES; lane++) begin
+        budget_valid[bank][lane] = budgeting[bank][lane].valid;
       end
-
-      assign late_stale[bank][lane] = |(row_committed[bank] & row_sources)
-          || |(column_committed[bank] & column_sources);
-      assign row_needs[bank][lane] = part_need(selecting[bank][lane].flip, 1'b1);
-      assign column_needs[bank][lane] = part_need(selecting[bank][lane].flip, 1'b0);
-      assign eligible[bank][lane] = selecting[bank][lane].valid
-          && !select_early_stale[bank][lane] && !late_stale[bank][lane];
     end
   end
 
-  // Budget in lane order
+  assign eligible = budget_valid & ~budget_early_stale;
+
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_budget
     count_t [ENGINE_LANES-1:0] row_before;
     count_t [ENGINE_LANES-1:0] column_before;
 
     cfec_arbiter_budget u_budget (
         .eligible     (eligible[bank]),
-        .row_needs    (row_needs[bank]),
-        .column_needs (column_needs[bank]),
+        .row_needs    (budget_row_needs[bank]),
+        .column_needs (budget_column_needs[bank]),
         .admitted     (admitted[bank]),
         .row_before   (row_before),
         .column_before(column_before)
@@ -330,11 +350,134 @@ module cfec_commit_arbiter
     end
   end
 
-  // Same-slot rule against the admitted decodes of the bank below
+  // Updates landing at the end of slot t+9, from the grants of slot t-2
+  lane_mask_t committed;  // grants of the select stage one slot earlier
+  lane_mask_t far_row_sources;
+  lane_mask_t far_column_sources;
+  lane_mask_t far_stale;
+
+  cfec_arbiter_stale_route #(
+      .WIDTH(ENGINE_LANES)
+  ) u_far_sources (
+      .after_shift   (budget_far_shift),
+      .row_updates   (committed),
+      .column_updates(committed[BANKS-1:1]),
+      .row_stale     (far_row_sources),
+      .column_stale  (far_column_sources)
+  );
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      bank_matrix_t row_hits;
+      bank_matrix_t column_hits;
+      row_hits = budget_far_row_hits[bank];
+      column_hits = budget_far_column_hits[bank];
+      for (int lane = 0; lane < ENGINE_LANES; lane++) begin
+        far_stale[bank][lane] = 1'b0;
+        for (int source = 0; source < ENGINE_LANES; source++) begin
+          far_stale[bank][lane] |= far_row_sources[bank][source] && row_hits[source][lane]
+              || far_column_sources[bank][source] && column_hits[source][lane];
+        end
+      end
+    end
+  end
+
+  // The read of slot t-1 is in the select stage, and its commit lands at the
+  // end of slot t+10
+  flat_matrix_t [BANKS-1:0] near_row_hits;
+  flat_matrix_t [BANKS-1:0] near_column_hits;
+
+  cfec_arbiter_stale_route #(
+      .WIDTH(ENGINE_LANES * ENGINE_LANES)
+  ) u_near_hits (
+      .after_shift   (budget_near_shift),
+      .row_updates   (near_row_lanes),
+      .column_updates(near_column_lanes),
+      .row_stale     (near_row_hits),
+      .column_stale  (near_column_hits)
+  );
+
+  // Same-slot pairs: bank b and b+1 share only the diagonal tile of W(b+1)
+  pair_matrix_t same_slot_conflicts;  // [bank b][lane of b][lane of b+1]
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS - 1; bank++) begin
+      for (int lower = 0; lower < ENGINE_LANES; lower++) begin
+        for (int upper = 0; upper < ENGINE_LANES; upper++) begin
+          same_slot_conflicts[bank][lower][upper] = budget_row_lanes[bank][lower][upper]
+              || budget_column_lanes[bank+1][upper][lower];
+        end
+      end
+    end
+  end
+
+  lane_mask_t select_admitted;
+  lane_mask_t select_far_stale;
+  flat_matrix_t [BANKS-1:0] select_row_hits;
+  flat_matrix_t [BANKS-1:0] select_column_hits;
+  pair_matrix_t select_conflicts;
+  budget_t [BANKS-1:0][ENGINE_LANES-1:0] select_budget_before;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      select_admitted <= '0;
+    end else if (issue.advance) begin
+      select_admitted <= admitted;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue.advance) begin
+      select_far_stale <= far_stale;
+      select_row_hits <= near_row_hits;
+      select_column_hits <= near_column_hits;
+      select_conflicts <= same_slot_conflicts;
+      select_budget_before <= budget_before;
+    end
+  end
+
+  // SELECT STAGE
+  lane_mask_t near_row_sources;
+  lane_mask_t near_column_sources;
+  lane_mask_t late_stale;
+  lane_mask_t left;  // after rules 1 to 3
+  lane_mask_t granted;  // after rule 4
+
+  cfec_arbiter_stale_route #(
+      .WIDTH(ENGINE_LANES)
+  ) u_near_sources (
+      .after_shift   (select_near_shift),
+      .row_updates   (committed),
+      .column_updates(committed[BANKS-1:1]),
+      .row_stale     (near_row_sources),
+      .column_stale  (near_column_sources)
+  );
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      bank_matrix_t row_hits;
+      bank_matrix_t column_hits;
+      row_hits = select_row_hits[bank];
+      column_hits = select_column_hits[bank];
+      for (int lane = 0; lane < ENGINE_LANES; lane++) begin
+        logic near_stale;
+        near_stale = 1'b0;
+        for (int source = 0; source < ENGINE_LANES; source++) begin
+          near_stale |= near_row_sources[bank][source] && row_hits[source][lane]
+              || near_column_sources[bank][source] && column_hits[source][lane];
+        end
+        late_stale[bank][lane] = select_far_stale[bank][lane] || near_stale;
+      end
+    end
+  end
+
+  assign left = select_admitted & ~late_stale;
+
+  // Same-slot rule against the decodes of the bank below left by rules 1 to 3
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_grant_bank
     for (genvar upper = 0; upper < ENGINE_LANES; upper++) begin : g_grant_lane
       if (bank == 0) begin : g_bottom
-        assign granted[bank][upper] = admitted[bank][upper];
+        assign granted[bank][upper] = left[bank][upper];
       end else begin : g_above
         logic [ENGINE_LANES-1:0] conflicts;
 
@@ -342,16 +485,15 @@ module cfec_commit_arbiter
           assign conflicts[lower] = select_conflicts[bank-1][lower][upper];
         end
 
-        assign granted[bank][upper] = admitted[bank][upper] && !(|(admitted[bank-1] & conflicts));
+        assign granted[bank][upper] = left[bank][upper] && !(|(left[bank-1] & conflicts));
       end
     end
   end
 
   // COMMIT REGISTER
-  // The commit of slot t+10 is registered here and applied in the next clock,
-  // so it lands before any later read. Store reads and zero flags include the
-  // commit being applied.
-  logic pending;
+  // The commit of slot t+11 is applied in the clock of the next issue slot,
+  // never in an idle clock, so that the touched flags and zero flags count
+  // slots alone. Store reads and touched lookups in that clock include it.
   store_t commit_base;
   logic [2:0] commit_tile;
   decode_array_t commit_decodes;
@@ -359,47 +501,9 @@ module cfec_commit_arbiter
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending   <= 1'b0;
       committed <= '0;
-    end else begin
-      pending <= issue.advance;
-      if (issue.advance) begin
-        committed <= granted;
-      end
-    end
-  end
-
-  // Late stale sources
-  // The grants are routed to the banks that they make stale before they are
-  // registered, with the shift of the check stage, which becomes the select
-  // stage at the same advance. The stale check then starts from a flop, ahead
-  // of the budget scan.
-  lane_mask_t row_granted;
-  lane_mask_t column_granted;
-
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_sources
-    if (bank == 0) begin : g_row_first
-      assign row_granted[bank] = check_after_shift ? granted[bank] : '0;
-    end else begin : g_row
-      assign row_granted[bank] = check_after_shift ? granted[bank] : granted[bank-1];
-    end
-
-    if (bank + 2 < BANKS) begin : g_column
-      assign column_granted[bank] = check_after_shift ? granted[bank+2] : granted[bank+1];
-    end else if (bank + 1 < BANKS) begin : g_column_next
-      assign column_granted[bank] = check_after_shift ? '0 : granted[bank+1];
-    end else begin : g_column_last
-      assign column_granted[bank] = '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      row_committed <= '0;
-      column_committed <= '0;
     end else if (issue.advance) begin
-      row_committed <= row_granted;
-      column_committed <= column_granted;
+      committed <= granted;
     end
   end
 
@@ -408,14 +512,14 @@ module cfec_commit_arbiter
       commit_base <= select_context.base;
       commit_tile <= select_context.tile;
       commit_decodes <= selecting;
-      commit_budget_before <= budget_before;
+      commit_budget_before <= select_budget_before;
     end
   end
 
   // COMMIT PORTS
   lane_mask_t applying;
 
-  assign applying = pending ? committed : '0;
+  assign applying = issue.advance ? committed : '0;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_port_bank
     logic [ENGINE_LANES-1:0][1:0] flip_valid;

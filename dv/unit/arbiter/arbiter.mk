@@ -10,6 +10,7 @@ TEST_SV := rtl/cfec_pkg.sv \
 	rtl/if/cfec_flip_if.sv \
 	rtl/if/cfec_commit_if.sv \
 	rtl/decoder/cfec_arbiter_flip_decode.sv \
+	rtl/decoder/cfec_arbiter_stale_route.sv \
 	rtl/decoder/cfec_arbiter_budget_lane.sv \
 	rtl/decoder/cfec_arbiter_prefix_count.sv \
 	rtl/decoder/cfec_arbiter_budget.sv \

@@ -33,13 +33,16 @@ package cfec_arbiter_reference;
     int ports;
     int stale_early_drops;
     int stale_late_drops;
+    int stale_two_drops;  // by the commit landing at t+9
+    int stale_one_drops;  // by the commit landing at t+10
     int stale_shift_drops;
+    int budget_kept_drops;  // late drops in a bank whose budget turned a lane away
     int budget_drops;
     int same_slot_drops;
 
     // STIMULUS
     // Flip offsets are drawn mostly from the tile of this read and of the next
-    // one, where the same-slot rule and the late stale rule can meet them.
+    // two, where the same-slot rule and the late stale rule can meet them.
     int valid_percent;
     int row_percent;
     int touched_percent;
@@ -54,7 +57,8 @@ package cfec_arbiter_reference;
       int choice;
       choice = $urandom_range(99);
       if (choice < 40) return tile * BANK_LANES + $urandom_range(BANK_LANES - 1);
-      if (choice < 80) return ((tile + 1) % TILES) * BANK_LANES + $urandom_range(BANK_LANES - 1);
+      if (choice < 60) return ((tile + 1) % TILES) * BANK_LANES + $urandom_range(BANK_LANES - 1);
+      if (choice < 80) return ((tile + 2) % TILES) * BANK_LANES + $urandom_range(BANK_LANES - 1);
       return $urandom_range(N - 1);
     endfunction
 
@@ -92,20 +96,23 @@ package cfec_arbiter_reference;
     endfunction
 
     // REFERENCE
-    // Rule 1, late part: the granted decodes of the read one slot earlier land
-    // their crossing updates at the end of this read's slot t+9. Across a shift
-    // every pair has moved down one bank.
-    function bit hit_late(int number, int bank, int lane);
+    // Rule 3: the granted decodes of the reads one and two slots earlier land
+    // their updates at the end of slots t+10 and t+9. Stores are compared by
+    // number, so that a shift between the two reads needs no special case.
+    function bit hit_late(int number, int distance, int bank, int lane);
       read_t earlier;
+      int store;
       int entry;
-      bit after_shift;
-      if (number == 0) return 1'b0;
-      earlier = reads[number-1];
+      if (number < distance) return 1'b0;
+      earlier = reads[number-distance];
+      store = (reads[number].base + bank) % STORES;
       entry = reads[number].tile * BANK_LANES + lane;
-      after_shift = reads[number].slot_index == 0;
       for (int source = 0; source < banks; source++) begin
         for (int source_lane = 0; source_lane < lanes; source_lane++) begin
           if (!earlier.granted[source][source_lane]) continue;
+          if ((earlier.base + source) % STORES == store &&
+              earlier.tile * BANK_LANES + source_lane == entry)
+            return 1'b1;
           for (int index = 0; index < 2; index++) begin
             int target;
             if (!earlier.lane[source][source_lane].flip_valid[index]) continue;
@@ -114,8 +121,7 @@ package cfec_arbiter_reference;
             if (earlier.lane[source][source_lane].row_part[index]) target = source + 1;
             else if (source == 0) continue;
             else target = source - 1;
-            if (after_shift) target--;
-            if (target == bank) return 1'b1;
+            if ((earlier.base + target) % STORES == store) return 1'b1;
           end
         end
       end
@@ -123,28 +129,31 @@ package cfec_arbiter_reference;
     endfunction
 
     function void arbitrate(int number);
-      bit admitted[BANKS][BANK_LANES];
+      bit left[BANKS][BANK_LANES];
       for (int bank = 0; bank < banks; bank++) begin
         int row_used;
         int column_used;
+        bit budget_dropped;
         row_used = 0;
         column_used = 0;
+        budget_dropped = 1'b0;
         for (int lane = 0; lane < lanes; lane++) begin
           lane_read_t decode;
           int row_need;
           int column_need;
+          bit late_two;
+          bit late_one;
           decode = reads[number].lane[bank][lane];
-          admitted[bank][lane] = 1'b0;
+          left[bank][lane] = 1'b0;
           if (!decode.valid || !reads[number].bank_read[bank]) continue;
+
+          // Rule 1
           if (reads[number].touched[bank][lane]) begin
             stale_early_drops++;
             continue;
           end
-          if (hit_late(number, bank, lane)) begin
-            stale_late_drops++;
-            if (reads[number].slot_index == 0) stale_shift_drops++;
-            continue;
-          end
+
+          // Rule 2
           row_need = 0;
           column_need = 0;
           for (int index = 0; index < 2; index++) begin
@@ -153,27 +162,40 @@ package cfec_arbiter_reference;
           end
           if (row_used + row_need > COMMIT_BUDGET || column_used + column_need > COMMIT_BUDGET) begin
             budget_drops++;
+            budget_dropped = 1'b1;
             continue;
           end
           row_used += row_need;
           column_used += column_need;
-          admitted[bank][lane] = 1'b1;
+
+          // Rule 3, whose drops keep their budget
+          late_two = hit_late(number, 2, bank, lane);
+          late_one = hit_late(number, 1, bank, lane);
+          if (late_two || late_one) begin
+            stale_late_drops++;
+            if (late_two) stale_two_drops++;
+            if (late_one) stale_one_drops++;
+            if (reads[number].slot_index < (late_two ? 2 : 1)) stale_shift_drops++;
+            if (budget_dropped) budget_kept_drops++;
+            continue;
+          end
+          left[bank][lane] = 1'b1;
         end
       end
 
-      // Rule 3 against the admitted decodes of the bank below
+      // Rule 4 against the decodes of the bank below left by rules 1 to 3
       for (int bank = 0; bank < banks; bank++) begin
         for (int upper = 0; upper < lanes; upper++) begin
           bit kept;
           int upper_entry;
-          kept = admitted[bank][upper];
+          kept = left[bank][upper];
           upper_entry = reads[number].tile * BANK_LANES + upper;
           if (kept && bank > 0) begin
             for (int lower = 0; lower < lanes; lower++) begin
               lane_read_t below;
               lane_read_t above;
               int lower_entry;
-              if (!admitted[bank-1][lower]) continue;
+              if (!left[bank-1][lower]) continue;
               below = reads[number].lane[bank-1][lower];
               above = reads[number].lane[bank][upper];
               lower_entry = reads[number].tile * BANK_LANES + lower;

@@ -98,8 +98,8 @@ module cfec_commit_arbiter_tb;
       for (int lane = 0; lane < BANK_LANES; lane++) begin
         int arriving;
         int checked;
-        arriving = number - (DECODE_DEPTH - 2);
-        checked = number - (DECODE_DEPTH - 1);
+        arriving = number - (DECODE_DEPTH - 3);
+        checked = number - (DECODE_DEPTH - 2);
         if (arriving >= 0 && arriving < READS) begin
           arriving_lanes[bank][lane] = model.reads[arriving].lane[bank][lane];
         end else begin
@@ -112,7 +112,8 @@ module cfec_commit_arbiter_tb;
   endtask
 
   // CHECKS
-  // In the clock after slot t+10 the commit of read t is on the ports.
+  // The commit of read t is selected in slot t+11 and is on the ports in the
+  // clock of the next issue slot.
   longint expected_flips [longint];
   longint expected_crosses [longint];
   int     decoded_count;
@@ -256,26 +257,29 @@ module cfec_commit_arbiter_tb;
       idle_percent = number / PHASE_READS == 1 ? 30 : 0;
       drive_slot(number);
       present(number);
+      #0.1ns;
+      check_commit(number - DECODE_DEPTH - 1);
       @(posedge clk);
       #0.2ns;
-      check_commit(number - DECODE_DEPTH);
-      check_activity(number - (DECODE_DEPTH - 2));
+      check_activity(number - (DECODE_DEPTH - 3));
       while ($urandom_range(99) < idle_percent) begin
         issue.advance = 1'b0;
         issue.bank_read = '0;
+        #0.1ns;
+        if (commit.own_valid != '0 || flips.valid != '0) fail("commit in an idle clock");
         @(posedge clk);
         #0.2ns;
-        if (commit.own_valid != '0 || flips.valid != '0) fail("commit in a clock after an idle clock");
       end
     end
 
     // Every rule must have dropped something, or the run proves nothing
-    $display("N=%0d: %0d reads, drops: %0d touched, %0d late (%0d after a shift), %0d budget, %0d same slot",
-             N, READS, model.stale_early_drops, model.stale_late_drops, model.stale_shift_drops, model.budget_drops,
-             model.same_slot_drops);
-    if (model.stale_early_drops == 0 || model.stale_late_drops == 0 || model.stale_shift_drops == 0 ||
-        model.same_slot_drops == 0)
+    $display("N=%0d: %0d reads, drops: %0d touched, %0d budget, %0d late (%0d from t+9, %0d from t+10, %0d across a shift, %0d keeping budget), %0d same slot",
+             N, READS, model.stale_early_drops, model.budget_drops, model.stale_late_drops, model.stale_two_drops,
+             model.stale_one_drops, model.stale_shift_drops, model.budget_kept_drops, model.same_slot_drops);
+    if (model.stale_early_drops == 0 || model.stale_two_drops == 0 || model.stale_one_drops == 0 ||
+        model.stale_shift_drops == 0 || model.same_slot_drops == 0)
       fail("a drop rule was never reached");
+    if (N == 128 && model.budget_kept_drops == 0) fail("no late drop after a budget drop at full size");
     if (N == 128 && model.budget_drops == 0) fail("no budget drop at full size");
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
