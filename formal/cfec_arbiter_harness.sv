@@ -150,6 +150,8 @@ module cfec_arbiter_harness
 
   // After rst_n every stage holds its reset value until the first read
   // reaches it
+  localparam int READ_STAGES = CONTEXT_STAGES - 3;
+
   always_comb begin
     contexts_follow = 1'b1;
     for (int stage = 0; stage < CONTEXT_STAGES; stage++) begin
@@ -165,16 +167,18 @@ module cfec_arbiter_harness
         end
       end else begin
         if (u_arbiter.contexts[stage] != '0
-            || (stage < CONTEXT_STAGES - 2 && u_arbiter.reads[stage] != '0)) begin
+            || (stage < READ_STAGES && u_arbiter.reads[stage] != '0)) begin
           contexts_follow = 1'b0;
         end
       end
     end
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int lane = 0; lane < ENGINE_LANES; lane++) begin
-        if ((int'(advances) <= CONTEXT_STAGES - 2 && u_arbiter.checking[bank][lane].valid)
-            || (int'(advances) <= CONTEXT_STAGES - 1 && u_arbiter.selecting[bank][lane].valid)
-            || (int'(advances) <= CONTEXT_STAGES && u_arbiter.committed[bank][lane])) begin
+        if ((int'(advances) <= READ_STAGES && u_arbiter.checking[bank][lane].valid)
+            || (int'(advances) <= READ_STAGES + 1 && u_arbiter.budgeting[bank][lane].valid)
+            || (int'(advances) <= READ_STAGES + 2 && u_arbiter.selecting[bank][lane].valid)
+            || (int'(advances) <= READ_STAGES + 2 && u_arbiter.select_admitted[bank][lane])
+            || (int'(advances) <= READ_STAGES + 3 && u_arbiter.committed[bank][lane])) begin
           contexts_follow = 1'b0;
         end
       end
