@@ -6,6 +6,8 @@
 
 #define DRAIN_QUEUE 16
 #define PENDING_RING 16
+#define FLAG_RING 16
+#define LANDED_SLOTS 64
 #define MAX_LANES (CFEC_MAX_N / CFEC_TILES)
 #define NEVER (-1000000L)
 
@@ -23,6 +25,7 @@ typedef struct decode {
 
 typedef struct window_slot {
   long number;  /* block held, or -1 */
+  int empty;    /* passed over by a forced shift */
   int writes;
   int start_mark;
   int frame_start;
@@ -47,7 +50,9 @@ struct cfec_decoder_model {
 
   window_slot_t slot[CFEC_SLOTS];
   uint32_t *store[CFEC_SLOTS];  /* store j mod 8 holds pair (j-1, j) */
-  long *last_update[CFEC_SLOTS];
+  uint64_t *landed[CFEC_SLOTS]; /* bit i: an update landed in slot landed_slot - i */
+  long *landed_slot[CFEC_SLOTS];
+  uint8_t zero_flag[FLAG_RING][CFEC_SLOTS]; /* store all zero after the slot */
 
   long filling;   /* block being filled, -1 before the first block start */
   long interval;  /* the interval in which block `interval` fills */
@@ -73,27 +78,64 @@ static int store_index(long number) {
   return (int)(((number % CFEC_SLOTS) + CFEC_SLOTS) % CFEC_SLOTS);
 }
 
-static int store_is_zero(const cfec_decoder_model_t *model, long number) {
-  const uint32_t *store = model->store[store_index(number)];
+static int store_is_zero(const cfec_decoder_model_t *model, int index) {
+  const uint32_t *store = model->store[index];
   for (int r = 0; r < model->n; r++) {
     if (store[r]) return 0;
   }
   return 1;
 }
 
+/* Zero flag of the store of pair (newer-1, newer) as seen at a slot */
+static int zero_flag(const cfec_decoder_model_t *model, long newer, long slot) {
+  long shown = slot - CFEC_ZERO_FLAG_LAG;
+  return model->zero_flag[((shown % FLAG_RING) + FLAG_RING) % FLAG_RING][store_index(newer)];
+}
+
+static void record_zero_flags(cfec_decoder_model_t *model, long slot) {
+  for (int i = 0; i < CFEC_SLOTS; i++) {
+    model->zero_flag[slot % FLAG_RING][i] = (uint8_t)store_is_zero(model, i);
+  }
+}
+
+static void note_update(cfec_decoder_model_t *model, int index, int entry, long slot) {
+  long age = slot - model->landed_slot[index][entry];
+  uint64_t mask = model->landed[index][entry];
+  if (age >= LANDED_SLOTS) {
+    mask = 0;
+  } else if (age > 0) {
+    mask <<= age;
+  }
+  model->landed[index][entry] = mask | 1;
+  model->landed_slot[index][entry] = slot;
+}
+
+static int landed_between(const cfec_decoder_model_t *model, long newer, int entry, long first,
+                          long last) {
+  int index = store_index(newer);
+  long newest = model->landed_slot[index][entry];
+  uint64_t mask = model->landed[index][entry];
+  for (long slot = first; slot <= last; slot++) {
+    long age = newest - slot;
+    if (age >= 0 && age < LANDED_SLOTS && ((mask >> age) & 1)) return 1;
+  }
+  return 0;
+}
+
 static void store_update(cfec_decoder_model_t *model, long number, int entry, uint32_t value,
                          long slot) {
   int index = store_index(number);
   model->store[index][entry] ^= value;
-  model->last_update[index][entry] = slot;
+  note_update(model, index, entry, slot);
 }
 
 /* A bank decodes pair (j-1, j) only when both blocks are held and j carries
-   no start mark. */
+   no start mark. Empty slots hold no block. */
 static int pair_decodable(cfec_decoder_model_t *model, long newer) {
   window_slot_t *older_slot = slot_of(model, newer - 1);
   window_slot_t *newer_slot = slot_of(model, newer);
-  return older_slot && newer_slot && !newer_slot->start_mark;
+  return older_slot && newer_slot && !older_slot->empty && !newer_slot->empty &&
+         !newer_slot->start_mark;
 }
 
 /* SETUP */
@@ -114,7 +156,8 @@ cfec_decoder_model_t *cfec_decoder_new(const cfec_decoder_config_t *config) {
     model->slot[i].reliable = malloc(bits);
     model->slot[i].flip = malloc(bits);
     model->store[i] = malloc(sizeof(uint32_t) * model->n);
-    model->last_update[i] = malloc(sizeof(long) * model->n);
+    model->landed[i] = malloc(sizeof(uint64_t) * model->n);
+    model->landed_slot[i] = malloc(sizeof(long) * model->n);
   }
   for (int i = 0; i < DRAIN_QUEUE; i++) {
     model->queue[i].bits = malloc(bits);
@@ -131,7 +174,8 @@ void cfec_decoder_free(cfec_decoder_model_t *model) {
     free(model->slot[i].reliable);
     free(model->slot[i].flip);
     free(model->store[i]);
-    free(model->last_update[i]);
+    free(model->landed[i]);
+    free(model->landed_slot[i]);
   }
   for (int i = 0; i < DRAIN_QUEUE; i++) {
     free(model->queue[i].bits);
@@ -145,6 +189,7 @@ void cfec_decoder_reset(cfec_decoder_model_t *model) {
   for (int i = 0; i < CFEC_SLOTS; i++) {
     window_slot_t *slot = &model->slot[i];
     slot->number = -1;
+    slot->empty = 0;
     slot->writes = 0;
     slot->start_mark = 0;
     slot->frame_start = 0;
@@ -154,8 +199,10 @@ void cfec_decoder_reset(cfec_decoder_model_t *model) {
     memset(slot->reliable, 0, bits);
     memset(slot->flip, 0, bits);
     memset(model->store[i], 0, sizeof(uint32_t) * model->n);
-    for (int r = 0; r < model->n; r++) model->last_update[i][r] = NEVER;
+    memset(model->landed[i], 0, sizeof(uint64_t) * model->n);
+    for (int r = 0; r < model->n; r++) model->landed_slot[i][r] = NEVER;
   }
+  memset(model->zero_flag, 1, sizeof(model->zero_flag));
   memset(model->pending_count, 0, sizeof(model->pending_count));
   model->filling = -1;
   model->interval = 0;
@@ -251,19 +298,20 @@ static void commit_decodes(cfec_decoder_model_t *model, long global_slot) {
   decode_t *decodes = model->pending[ring];
   int n = model->n;
   int budget = model->config.commit_budget;
-  uint8_t admitted[CFEC_BANKS * MAX_LANES];
+  uint8_t left[CFEC_BANKS * MAX_LANES];
   uint8_t kept[CFEC_BANKS * MAX_LANES];
 
   model->pending_count[ring] = 0;
   if (count == 0) return;
 
-  /* Rules 1 and 2, in bank and lane order as issued */
+  /* Rules 1 to 3, in bank and lane order as issued */
   int row_used[CFEC_BANKS] = {0};
   int column_used[CFEC_BANKS] = {0};
   for (int i = 0; i < count; i++) {
     decode_t *decode = &decodes[i];
-    admitted[i] = 0;
-    if (model->last_update[store_index(decode->newer)][decode->entry] >= decode->read_slot) {
+    long read = decode->read_slot;
+    left[i] = 0;
+    if (landed_between(model, decode->newer, decode->entry, read, read + CFEC_EARLY_STALE)) {
       model->activity.stale_drops++;
       continue;
     }
@@ -274,17 +322,25 @@ static void commit_decodes(cfec_decoder_model_t *model, long global_slot) {
     }
     row_used[decode->bank] += decode->row_flips;
     column_used[decode->bank] += decode->column_flips;
-    admitted[i] = 1;
+
+    /* The late drop keeps the budget taken above */
+    if (landed_between(model, decode->newer, decode->entry, read + CFEC_EARLY_STALE + 1,
+                       read + CFEC_DECODE_DEPTH - 1)) {
+      model->activity.stale_drops++;
+      model->activity.late_stale_drops++;
+      continue;
+    }
+    left[i] = 1;
   }
 
-  /* Rule 3 against the bank below, as admitted by rules 1 and 2 */
+  /* Rule 4 against the bank below, as left by rules 1 to 3 */
   for (int i = 0; i < count; i++) {
     decode_t *upper = &decodes[i];
-    kept[i] = admitted[i];
-    if (!admitted[i] || upper->bank == 0) continue;
+    kept[i] = left[i];
+    if (!left[i] || upper->bank == 0) continue;
     for (int j = 0; j < count && kept[i]; j++) {
       decode_t *lower = &decodes[j];
-      if (!admitted[j] || lower->bank != upper->bank - 1) continue;
+      if (!left[j] || lower->bank != upper->bank - 1) continue;
       for (int f = 0; f < lower->decision.count; f++) {
         if (lower->decision.position[f] == n + upper->entry) kept[i] = 0;
       }
@@ -295,7 +351,7 @@ static void commit_decodes(cfec_decoder_model_t *model, long global_slot) {
     if (!kept[i]) model->activity.same_slot_drops++;
   }
 
-  /* Rule 4 */
+  /* Rule 5 */
   for (int i = 0; i < count; i++) {
     if (!kept[i]) continue;
     decode_t *decode = &decodes[i];
@@ -317,7 +373,6 @@ static void commit_decodes(cfec_decoder_model_t *model, long global_slot) {
         older_slot->flip[position * n + entry] ^= 1;
         if (decode->bank == 0) {
           older_slot->reasons |= CFEC_FLAG_W0_FLIP;
-          model->last_update[store_index(decode->newer - 1)][position] = global_slot;
         } else {
           store_update(model, decode->newer - 1, position,
                        model->code.position_syndrome[n + entry], global_slot);
@@ -328,22 +383,25 @@ static void commit_decodes(cfec_decoder_model_t *model, long global_slot) {
 }
 
 /* RETIREMENT AND DRAIN */
-static void retire(cfec_decoder_model_t *model) {
+static void retire(cfec_decoder_model_t *model, long global_slot) {
   long newer = model->interval - 6;
-  int index = store_index(newer);
+  long interval_start = model->interval * CFEC_ISSUE_SLOTS;
 
-  if (pair_decodable(model, newer) && !store_is_zero(model, newer)) {
+  if (pair_decodable(model, newer) && !zero_flag(model, newer, global_slot)) {
     model->activity.retire_nonzero++;
+    if (zero_flag(model, newer, interval_start - 1 + CFEC_ZERO_FLAG_LAG)) {
+      model->activity.late_retire_nonzero++;
+    }
     slot_of(model, newer)->reasons |= CFEC_FLAG_ROW_PAIR;
     slot_of(model, newer - 1)->reasons |= CFEC_FLAG_COLUMN_PAIR;
   }
-  memset(model->store[index], 0, sizeof(uint32_t) * model->n);
+  memset(model->store[store_index(newer)], 0, sizeof(uint32_t) * model->n);
 }
 
 static void drain(cfec_decoder_model_t *model) {
   long number = model->interval - 7;
   window_slot_t *slot = slot_of(model, number);
-  if (!slot) return;
+  if (!slot || slot->empty) return;
 
   window_slot_t *next = slot_of(model, number + 1);
   int reasons = slot->reasons;
@@ -382,18 +440,22 @@ static void run_interval(cfec_decoder_model_t *model) {
   for (int s = 0; s < CFEC_ISSUE_SLOTS; s++) {
     long global_slot = interval * CFEC_ISSUE_SLOTS + s;
 
-    /* Gating and early end see the stores as a read in this slot would */
+    /* Gating on the registered zero flags. The flag of bank 4's store does
+       not show its fill at slot 0. */
     if (gate && s % CFEC_TILES == 0) {
       for (int bank = 0; bank < CFEC_BANKS; bank++) {
         long newer = interval - 5 + bank;
-        bank_gated[bank] = store_is_zero(model, newer);
+        bank_gated[bank] = !(bank == CFEC_BANKS - 1 && s == 0) &&
+                           zero_flag(model, newer, global_slot);
         if (bank_gated[bank] && pair_decodable(model, newer)) model->activity.gated_iterations++;
       }
     }
-    if (gate && !ended && s >= CFEC_DECODE_DEPTH) {
+
+    /* Early end */
+    if (gate && !ended && s >= CFEC_RETIRE_SLOT) {
       int all_zero = 1;
       for (int bank = 0; bank < CFEC_BANKS && all_zero; bank++) {
-        all_zero = store_is_zero(model, interval - 5 + bank);
+        all_zero = zero_flag(model, interval - 5 + bank, global_slot);
       }
       if (all_zero) {
         ended = 1;
@@ -405,11 +467,49 @@ static void run_interval(cfec_decoder_model_t *model) {
     if (!ended) issue_reads(model, global_slot, s, bank_gated);
     commit_decodes(model, global_slot);
 
-    /* Late commits have landed by the end of slot 9 */
-    if (s == CFEC_DECODE_DEPTH - 1) {
-      retire(model);
+    /* Late commits have landed by the end of slot 10 */
+    if (s == CFEC_RETIRE_SLOT) {
+      retire(model, global_slot);
       drain(model);
     }
+    record_zero_flags(model, global_slot);
+  }
+}
+
+/* FLUSH */
+static int holds_blocks(const cfec_decoder_model_t *model) {
+  for (int i = 0; i < CFEC_SLOTS; i++) {
+    const window_slot_t *slot = &model->slot[i];
+    if (slot->number >= 0 && !slot->empty && slot->number >= model->interval - 6) return 1;
+  }
+  return 0;
+}
+
+/* The design makes a forced shift every 16 clocks of the gap, so its count
+   depends on timing, while the model makes only as many as empty the
+   window. The count changes no decision and no drained block, because a pair
+   that holds an empty slot is never decoded. The old blocks' decodes, gating
+   and checks therefore see only the old pairs' stores, which no later block
+   updates, and early end, the only rule that looks at other stores, changes
+   no decision. The interval, read and early-end counts can differ. */
+void cfec_decoder_flush(cfec_decoder_model_t *model) {
+  if (model->filling != model->interval - 1) return;
+
+  while (holds_blocks(model)) {
+    long number = model->interval;
+    window_slot_t *slot = &model->slot[number % CFEC_SLOTS];
+    slot->number = number;
+    slot->empty = 1;
+    slot->writes = 0;
+    slot->start_mark = 1;
+    slot->frame_start = 0;
+    slot->user = 0;
+    slot->reasons = 0;
+
+    model->filling = number;
+    model->interval = number + 1;
+    model->activity.forced_shifts++;
+    run_interval(model);
   }
 }
 
@@ -423,6 +523,7 @@ int cfec_decoder_write(cfec_decoder_model_t *model, const cfec_row_write_t *writ
     window_slot_t *slot = &model->slot[number % CFEC_SLOTS];
     model->filling = number;
     slot->number = number;
+    slot->empty = 0;
     slot->writes = 0;
     slot->start_mark = number == 0 || write->discontinuity;
     slot->frame_start = write->frame_start;

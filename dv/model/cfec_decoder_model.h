@@ -14,7 +14,10 @@ extern "C" {
 #define CFEC_BANKS 5
 #define CFEC_TILES 8
 #define CFEC_ISSUE_SLOTS 16
-#define CFEC_DECODE_DEPTH 10
+#define CFEC_DECODE_DEPTH 11
+#define CFEC_RETIRE_SLOT 13
+#define CFEC_ZERO_FLAG_LAG 3 /* a zero flag at slot s shows the store after slot s-3 */
+#define CFEC_EARLY_STALE 8   /* rule 1 covers slots t to t+8, rule 3 the rest */
 #define CFEC_WRITES_PER_BLOCK 16
 
 /* COMMIT_BUDGET of the RTL, chosen by the threshold sweep */
@@ -49,8 +52,10 @@ enum {
   CFEC_FLAG_NEXT_START = 1 << 5    /* its successor carries a start mark */
 };
 
+/* Blocks and the empty slots of a flush are numbered together since reset,
+   so block number j is in window slot j mod 8. */
 typedef struct cfec_drained_block {
-  long number;      /* receiver block number since reset */
+  long number;      /* slot sequence number since reset */
   int flagged;
   int reasons;      /* CFEC_FLAG_* */
   int frame_start;
@@ -65,7 +70,8 @@ typedef struct cfec_activity {
   long nonzero;         /* reads of a nonzero syndrome (engine-cycles active) */
   long candidates;      /* decodes past the table and the reliability rule */
   long reliable_rejects;
-  long stale_drops;
+  long stale_drops;     /* rules 1 and 3 */
+  long late_stale_drops; /* rule 3 alone */
   long budget_drops;
   long same_slot_drops;
   long commits;
@@ -74,6 +80,8 @@ typedef struct cfec_activity {
   long early_ends;
   long early_end_slots; /* issue slots not used because of early end */
   long retire_nonzero;
+  long late_retire_nonzero; /* nonzero at retirement, zero at the end of the interval before */
+  long forced_shifts;
 } cfec_activity_t;
 
 typedef struct cfec_decoder_model cfec_decoder_model_t;
@@ -87,6 +95,11 @@ const cfec_code_t *cfec_decoder_code(const cfec_decoder_model_t *model);
    runs the next interval, which drains at most one block. Returns the number
    of blocks waiting in the drain queue. */
 int cfec_decoder_write(cfec_decoder_model_t *model, const cfec_row_write_t *write);
+
+/* Forced shifts of a flush, each running an interval with an empty,
+   start-marked slot as W5, until no held block is left. Call it between
+   blocks, after the completing write of the last block before the gap. */
+void cfec_decoder_flush(cfec_decoder_model_t *model);
 
 /* Oldest drained block, or 0 when none waits. The block's buffers stay valid
    until the next call of cfec_decoder_pop or cfec_decoder_reset. */

@@ -11,6 +11,9 @@
 #define HISTORY 64
 #define MAX_ERRORS_SHOWN 20
 #define MAX_PLANNED 1024
+#define LATE_ERROR_RATE 0.0105
+#define LATE_SEEDS 2000
+#define NO_CLOCK (-1L)
 
 /* STIMULUS CASES */
 enum {
@@ -23,12 +26,15 @@ enum {
   CASE_RESET,
   CASE_NO_GATE,
   CASE_LONG,
-  CASE_ERASURE
+  CASE_ERASURE,
+  CASE_IDLE,
+  CASE_LATE,
+  CASE_FLUSH
 };
 
 static const char *case_names[] = {"noiseless", "errors", "marks", "gaps",
                                    "review", "stall", "reset", "nogate", "long",
-                                   "erasure"};
+                                   "erasure", "idle", "late", "flush"};
 
 /* Per-block error plan */
 enum { PATTERN_NONE, PATTERN_SINGLE, PATTERN_THREE_ROW, PATTERN_FOUR_W1, PATTERN_STALL3,
@@ -41,6 +47,7 @@ typedef struct block_plan {
   int erased_write;       /* write with the erasure mark, or -1 */
   int discontinuity;
   int skip_before;        /* transmitted blocks lost before this one */
+  int flush_gap;          /* clocks of a flush gap before this block, or 0 */
 } block_plan_t;
 
 typedef struct testbench {
@@ -91,12 +98,26 @@ typedef struct testbench {
   long latency;
   long protocol_errors;
   long nonzero_before_interval;  /* model count at the start of the last interval */
+  long late_events;      /* model retirements made nonzero by a late commit */
+  long late_successor;   /* model number of the block that such a retirement flags, or -1 */
+  int late_seen;
   long reason_count[6];  /* flagged blocks by model flag reason */
   long epoch_completed;  /* blocks completed since the last reset */
   long drains_due;       /* drains of earlier epochs */
   uint8_t erased_planned[MAX_PLANNED];  /* by receiver block, before any reset */
   long erased_blocks;
   long erased_checked;
+
+  /* Slot sequence of the model, with the empty slots of each flush */
+  long filling_number;
+  long next_number;
+  long completed_number;
+  long shift_clock[HISTORY];  /* clock of the shift that starts each number's interval */
+  uint8_t forced[HISTORY];    /* that shift is a forced one, at the latest by that clock */
+  long flush_last;            /* last block before the latest flush */
+  long flushes;
+  long flagged_before_gap;
+  long drain_checks;
 } testbench_t;
 
 static testbench_t tb;
@@ -128,7 +149,7 @@ static int below(int limit) { return (int)(next_random() % (uint64_t)limit); }
 static double rate_scale(void) { return tb.n == 128 ? 1.0 : 4.0; }
 
 static block_plan_t plan_block(long k) {
-  block_plan_t plan = {0.0, 0.0, PATTERN_NONE, -1, 0, 0};
+  block_plan_t plan = {0.0, 0.0, PATTERN_NONE, -1, 0, 0, 0};
   static const double rates[5] = {0.0, 0.001, 0.004, 0.007, 0.02};
 
   switch (tb.test_case) {
@@ -138,7 +159,20 @@ static block_plan_t plan_block(long k) {
     case CASE_GAPS:
     case CASE_RESET:
     case CASE_NO_GATE:
+    case CASE_IDLE:
       plan.error_rate = rates[(k / 6) % 5] * rate_scale();
+      break;
+    case CASE_LATE:
+      plan.error_rate = LATE_ERROR_RATE * rate_scale();
+      break;
+    case CASE_FLUSH:
+      /* Resynchronizations after whole frames, each gap past seven intervals */
+      plan.error_rate = rates[1 + (k / 6) % 3] * rate_scale();
+      if (k == 24 || k == 42) {
+        plan.flush_gap = (k == 24 ? 113 : 150) + below(40);
+        plan.discontinuity = 1;
+        plan.skip_before = 2;
+      }
       break;
     case CASE_MARKS:
       plan.error_rate = rates[1 + (k / 6) % 3] * rate_scale();
@@ -217,7 +251,14 @@ static int plan_gap(void) {
     if (choice < 95) return below(40);
     return 100 + below(400);
   }
-  if (tb.test_case == CASE_MARKS || tb.test_case == CASE_LONG || tb.test_case == CASE_ERASURE) {
+  if (tb.test_case == CASE_IDLE) {
+    /* Around the shift, inside the interval's slots and past them */
+    if (tb.write_index == 0) return 1 + below(24);
+    if (tb.write_index == 1 || tb.write_index == CFEC_WRITES_PER_BLOCK - 1) return below(4);
+    return 0;
+  }
+  if (tb.test_case == CASE_MARKS || tb.test_case == CASE_LONG || tb.test_case == CASE_ERASURE ||
+      tb.test_case == CASE_FLUSH) {
     return below(4) == 0 ? below(3) : 0;
   }
   return 0;
@@ -385,18 +426,10 @@ static void build_block(void) {
   }
 }
 
-/* DPI: SETUP */
-int tb_start(int n, int seed, const char *name, int *rel_threshold, int *gate_enable) {
+/* SETUP */
+static int setup(int n, int seed, int test_case) {
   memset(&tb, 0, sizeof(tb));
-  tb.test_case = -1;
-  for (int i = 0; i < (int)(sizeof(case_names) / sizeof(case_names[0])); i++) {
-    if (!strcmp(name, case_names[i])) tb.test_case = i;
-  }
-  if (tb.test_case < 0) {
-    printf("ERROR: unknown case %s\n", name);
-    return -1;
-  }
-
+  tb.test_case = test_case;
   tb.n = n;
   tb.rows = n / CFEC_WRITES_PER_BLOCK;
   tb.write_bits = tb.rows * n;
@@ -423,14 +456,161 @@ int tb_start(int n, int seed, const char *name, int *rel_threshold, int *gate_en
   tb.soft = malloc((size_t)n * n);
   tb.previous_soft = calloc((size_t)n * n, 1);
   tb.w0_block = -1;
+  tb.late_successor = -1;
+  tb.flush_last = -1;
   tb.hard = malloc((size_t)tb.write_bits);
   tb.reliable = malloc((size_t)tb.write_bits);
   tb.latency = -1;
+  tb.completed_number = -1;
+  for (int i = 0; i < HISTORY; i++) tb.shift_clock[i] = NO_CLOCK;
+  return 0;
+}
+
+static void release(void) {
+  cfec_decoder_free(tb.model);
+  free(tb.sent);
+  free(tb.payload);
+  free(tb.soft);
+  free(tb.previous_soft);
+  free(tb.hard);
+  free(tb.reliable);
+}
+
+/* STREAM */
+static void start_flush(void) {
+  const cfec_activity_t *activity = cfec_decoder_activity(tb.model);
+  long before = activity->forced_shifts;
+  cfec_decoder_flush(tb.model);
+  long shifts = activity->forced_shifts - before;
+
+  /* The intervals of the forced shifts */
+  tb.flush_last = tb.filling_number;
+  for (long i = 0; i < shifts; i++) {
+    long number = tb.next_number + 1 + i;
+    tb.forced[number % HISTORY] = 1;
+    tb.shift_clock[number % HISTORY] = NO_CLOCK;
+  }
+  tb.next_number += shifts;
+  tb.drains_due += tb.epoch_completed;
+  tb.epoch_completed = 0;
+  tb.flushes++;
+}
+
+/* The next write into tb.write and tb.soft, with the clocks before it */
+static void generate_write(int *gap, int *reset_clocks, int *flush) {
+  *gap = plan_gap();
+  *reset_clocks = plan_reset();
+  *flush = 0;
+
+  /* A reset restarts the receiver mid-block; the stream resumes at a block start */
+  if (*reset_clocks && tb.write_index != 0) {
+    tb.block_index++;
+    tb.write_index = 0;
+  }
+  if (tb.write_index == 0) {
+    memcpy(tb.previous_soft, tb.soft, (size_t)tb.n * tb.n);
+    tb.plan = plan_block(tb.block_index);
+    if (tb.plan.erased_write >= 0 && tb.resets == 0 && tb.block_index < MAX_PLANNED) {
+      tb.erased_planned[tb.block_index] = 1;
+      tb.erased_blocks++;
+    }
+    if (tb.plan.flush_gap > 0 && tb.block_index > 0) {
+      *gap = tb.plan.flush_gap;
+      *flush = 1;
+      start_flush();
+    }
+    for (int i = 0; i < tb.plan.skip_before; i++) transmit_block();
+    transmit_block();
+    build_block();
+    tb.filling_number = tb.next_number++;
+  }
+
+  int first_row = tb.write_index * tb.rows;
+  cfec_soft_to_marks(tb.soft + first_row * tb.n, tb.write_bits, tb.rel_threshold, tb.hard,
+                     tb.reliable);
+
+  tb.write.write_index = tb.write_index;
+  tb.write.block_start = tb.write_index == 0;
+  tb.write.frame_start = tb.write_index == 0 && tb.block_index % 6 == 0;
+  tb.write.erased = tb.write_index == tb.plan.erased_write;
+  tb.write.discontinuity = tb.write_index == 0 && tb.plan.discontinuity;
+  tb.write.user = (int)(tb.transmitted - 1);
+  tb.write.hard = tb.hard;
+  tb.write.reliable = tb.reliable;
+  tb.pending = 1;
+
+  if (++tb.write_index == CFEC_WRITES_PER_BLOCK) {
+    tb.write_index = 0;
+    tb.block_index++;
+  }
+}
+
+static void apply_write(void) {
+  const cfec_activity_t *activity = cfec_decoder_activity(tb.model);
+  if (!tb.pending) return;
+  if (tb.write.write_index == CFEC_WRITES_PER_BLOCK - 1) {
+    tb.nonzero_before_interval = activity->nonzero;
+  }
+  long late_before = activity->late_retire_nonzero;
+  cfec_decoder_write(tb.model, &tb.write);
+  tb.pending = 0;
+  if (tb.write.write_index == CFEC_WRITES_PER_BLOCK - 1) {
+    tb.epoch_completed++;
+    tb.completed_number = tb.filling_number;
+    /* The interval just run retires pair (j-6, j-5), j the block just completed */
+    if (activity->late_retire_nonzero != late_before && tb.resets == 0) {
+      tb.late_events++;
+      tb.late_successor = tb.completed_number - 5;
+    }
+  }
+}
+
+/* A stream whose model run shows a retirement made nonzero by a late
+   crossing commit, early enough that both blocks of the pair leave */
+static int find_late_seed(int n, int seed) {
+  for (int attempt = 0; attempt < LATE_SEEDS; attempt++) {
+    int candidate = seed + attempt * 7919;
+    if (setup(n, candidate, CASE_LATE) < 0) return -1;
+    while (tb.block_index < tb.blocks - 3 && !tb.late_events) {
+      int gap;
+      int reset_clocks;
+      int flush;
+      generate_write(&gap, &reset_clocks, &flush);
+      apply_write();
+    }
+    int found = tb.late_events != 0;
+    release();
+    if (found) return candidate;
+  }
+  return -1;
+}
+
+/* DPI: SETUP */
+int tb_start(int n, int seed, const char *name, int *rel_threshold, int *gate_enable) {
+  int test_case = -1;
+  for (int i = 0; i < (int)(sizeof(case_names) / sizeof(case_names[0])); i++) {
+    if (!strcmp(name, case_names[i])) test_case = i;
+  }
+  if (test_case < 0) {
+    printf("ERROR: unknown case %s\n", name);
+    return -1;
+  }
+
+  int stream_seed = seed;
+  if (test_case == CASE_LATE) {
+    stream_seed = find_late_seed(n, seed);
+    if (stream_seed < 0) {
+      printf("ERROR: no stream in %d seeds retires a pair made nonzero by a late commit\n",
+             LATE_SEEDS);
+      return -1;
+    }
+  }
+  if (setup(n, stream_seed, test_case) < 0) return -1;
 
   *rel_threshold = tb.rel_threshold;
   *gate_enable = tb.gate_enable;
   printf("decoder test: case %s, N=%d, seed %d, %d blocks, REL_THR %d, GATE_EN %d\n", name, n,
-         seed, tb.blocks, tb.rel_threshold, tb.gate_enable);
+         stream_seed, tb.blocks, tb.rel_threshold, tb.gate_enable);
   return tb.blocks;
 }
 
@@ -447,70 +627,33 @@ static int get_bit(const svBitVecVal *vector, int index) {
   return (vector[index / 32] >> (index % 32)) & 1;
 }
 
-int tb_next_write(int *gap, int *reset_clocks, svBitVecVal *soft, int *write_index,
+int tb_next_write(int *gap, int *reset_clocks, int *flush, svBitVecVal *soft, int *write_index,
                   int *block_start, int *frame_start, int *erased, int *discontinuity) {
   if (tb.block_index >= tb.blocks) return 0;
 
-  *gap = plan_gap();
-  *reset_clocks = plan_reset();
+  generate_write(gap, reset_clocks, flush);
 
-  /* A reset restarts the receiver mid-block; the stream resumes at a block start */
-  if (*reset_clocks && tb.write_index != 0) {
-    tb.block_index++;
-    tb.write_index = 0;
-  }
-  if (tb.write_index == 0) {
-    memcpy(tb.previous_soft, tb.soft, (size_t)tb.n * tb.n);
-    tb.plan = plan_block(tb.block_index);
-    if (tb.plan.erased_write >= 0 && tb.resets == 0 && tb.block_index < MAX_PLANNED) {
-      tb.erased_planned[tb.block_index] = 1;
-      tb.erased_blocks++;
-    }
-    for (int i = 0; i < tb.plan.skip_before; i++) transmit_block();
-    transmit_block();
-    build_block();
-  }
-
-  int first_row = tb.write_index * tb.rows;
+  int first_row = tb.write.write_index * tb.rows;
   for (int i = 0; i < tb.write_bits; i++) {
     uint8_t value = tb.soft[first_row * tb.n + i];
     for (int b = 0; b < 3; b++) put_bits(soft, 3 * i + b, (value >> b) & 1);
   }
-  cfec_soft_to_marks(tb.soft + first_row * tb.n, tb.write_bits, tb.rel_threshold, tb.hard,
-                     tb.reliable);
-
-  tb.write.write_index = tb.write_index;
-  tb.write.block_start = tb.write_index == 0;
-  tb.write.frame_start = tb.write_index == 0 && tb.block_index % 6 == 0;
-  tb.write.erased = tb.write_index == tb.plan.erased_write;
-  tb.write.discontinuity = tb.write_index == 0 && tb.plan.discontinuity;
-  tb.write.user = (int)(tb.transmitted - 1);
-  tb.write.hard = tb.hard;
-  tb.write.reliable = tb.reliable;
-  tb.pending = 1;
-
   *write_index = tb.write.write_index;
   *block_start = tb.write.block_start;
   *frame_start = tb.write.frame_start;
   *erased = tb.write.erased;
   *discontinuity = tb.write.discontinuity;
-
-  if (++tb.write_index == CFEC_WRITES_PER_BLOCK) {
-    tb.write_index = 0;
-    tb.block_index++;
-  }
   return 1;
 }
 
 /* The write is driven in this clock */
-void tb_write_applied(void) {
-  if (!tb.pending) return;
-  if (tb.write.write_index == CFEC_WRITES_PER_BLOCK - 1) {
-    tb.nonzero_before_interval = cfec_decoder_activity(tb.model)->nonzero;
-  }
-  cfec_decoder_write(tb.model, &tb.write);
-  tb.pending = 0;
-  if (tb.write.write_index == CFEC_WRITES_PER_BLOCK - 1) tb.epoch_completed++;
+void tb_write_applied(void) { apply_write(); }
+
+/* The completing write of the latest completed block is sampled in this clock */
+void tb_completed(int clock) {
+  long next = tb.completed_number + 1;
+  tb.shift_clock[next % HISTORY] = clock + 1;
+  tb.forced[next % HISTORY] = 0;
 }
 
 void tb_reset(void) {
@@ -525,6 +668,11 @@ void tb_reset(void) {
   tb.have_expected = 0;
   tb.next_group = 0;
   tb.resets++;
+  /* The write waiting to be driven starts block 0 of the new epoch */
+  tb.filling_number = 0;
+  tb.next_number = tb.pending && tb.write.block_start ? 1 : 0;
+  tb.completed_number = -1;
+  for (int i = 0; i < HISTORY; i++) tb.shift_clock[i] = NO_CLOCK;
 }
 
 /* DPI: CHECKS */
@@ -551,6 +699,24 @@ void tb_block(int flagged, int frame_start) {
     fail("block %ld of a correctable review pattern is flagged (reasons 0x%x)",
          tb.expected.number, tb.expected.reasons);
   }
+  if (tb.expected.number == tb.flush_last && tb.flushes > 0) {
+    tb.flagged_before_gap += flagged != 0;
+    if (!flagged) fail("block %ld before a flush gap is not flagged", tb.expected.number);
+    if (!(tb.expected.reasons & CFEC_FLAG_NEXT_START)) {
+      fail("block %ld before a flush gap has no successor start mark in the model",
+           tb.expected.number);
+    }
+  }
+  if (tb.late_successor >= 0 && (tb.expected.number == tb.late_successor ||
+                                 tb.expected.number == tb.late_successor - 1)) {
+    int reason = tb.expected.number == tb.late_successor ? CFEC_FLAG_ROW_PAIR
+                                                         : CFEC_FLAG_COLUMN_PAIR;
+    if (!flagged || !(tb.expected.reasons & reason)) {
+      fail("block %ld of a pair made nonzero by a late commit: flagged %d, model reasons 0x%x",
+           tb.expected.number, flagged, tb.expected.reasons);
+    }
+    if (tb.expected.number == tb.late_successor) tb.late_seen = 1;
+  }
   if (tb.expected.number == tb.w0_block && tb.resets == 0) {
     tb.w0_seen = tb.expected.reasons == CFEC_FLAG_W0_FLIP;
   }
@@ -575,7 +741,39 @@ void tb_block(int flagged, int frame_start) {
   }
 }
 
-void tb_drain(int row_group, const svBitVecVal *bits, const svBitVecVal *flips) {
+/* Clocks from the shift that starts a block's drain interval to its last row
+   are the same for every block. A forced shift may come early but never
+   late, so those intervals give a bound. */
+static void check_drain_time(long number, int clock) {
+  long interval = number + 7;
+  long shift = tb.shift_clock[interval % HISTORY];
+  if (tb.forced[interval % HISTORY]) {
+    long first = tb.shift_clock[(tb.flush_last + 1) % HISTORY];
+    if (tb.latency < 0 || first == NO_CLOCK) {
+      fail("block %ld left through a flush with no steady drain time to compare", number);
+      return;
+    }
+    long bound = first + CFEC_ISSUE_SLOTS * (interval - tb.flush_last - 1) + tb.latency;
+    tb.drain_checks++;
+    if (clock > bound) {
+      fail("block %ld left at clock %d through a flush, later than clock %ld of the steady "
+           "cadence", number, clock, bound);
+    }
+    return;
+  }
+  if (shift == NO_CLOCK) {
+    fail("block %ld left before the shift of its drain interval was seen", number);
+    return;
+  }
+  if (tb.latency < 0) {
+    tb.latency = clock - shift;
+    printf("drain latency %ld clocks from the shift\n", tb.latency);
+  } else if (clock - shift != tb.latency) {
+    fail("block %ld drain latency %ld clocks, earlier %ld", number, clock - shift, tb.latency);
+  }
+}
+
+void tb_drain(int clock, int row_group, const svBitVecVal *bits, const svBitVecVal *flips) {
   int n = tb.n;
   if (!tb.have_expected) {
     fail("drain row group %d with no block expected, %ld blocks filled", row_group,
@@ -609,6 +807,7 @@ void tb_drain(int row_group, const svBitVecVal *bits, const svBitVecVal *flips) 
 
   tb.next_group = row_group + 1;
   if (tb.next_group == CFEC_WRITES_PER_BLOCK) {
+    check_drain_time(tb.expected.number, clock);
     if (!tb.expected.flagged) tb.unflagged_checked++;
     tb.have_expected = 0;
     tb.next_group = 0;
@@ -621,16 +820,6 @@ void tb_protocol_error(int block_valid, int drain_valid, int row_group) {
   if (++tb.protocol_errors <= 3) {
     printf("ERROR: block valid %d in a clock with drain valid %d and row group %d\n", block_valid,
            drain_valid, row_group);
-  }
-}
-
-/* Clocks from the write that starts a block's drain interval to its last row */
-void tb_latency(int clocks) {
-  if (tb.latency < 0) {
-    tb.latency = clocks;
-    printf("drain latency %d clocks\n", clocks);
-  } else if (clocks != tb.latency) {
-    fail("drain latency %d clocks, earlier %ld", clocks, tb.latency);
   }
 }
 
@@ -668,6 +857,20 @@ int tb_finish(int decoded_pulses, int uncorrectable_pulses, int64_t engine_decod
   if (tb.test_case == CASE_NOISELESS && tb.rtl_flagged > 1) {
     fail("%ld flagged blocks in a noiseless run, only block 0 may be", tb.rtl_flagged);
   }
+  if (tb.test_case == CASE_LATE && !tb.late_seen) {
+    fail("the pair made nonzero by a late commit did not leave (%ld events in the model)",
+         tb.late_events);
+  }
+  if (tb.test_case == CASE_FLUSH) {
+    if (tb.flushes != 2 || tb.flagged_before_gap != tb.flushes) {
+      fail("%ld flushes, %ld blocks before a gap left flagged", tb.flushes,
+           tb.flagged_before_gap);
+    }
+    if (tb.drain_checks != 6 * tb.flushes) {
+      fail("%ld blocks left through forced shifts, expected %ld", tb.drain_checks,
+           6 * tb.flushes);
+    }
+  }
   if (tb.test_case == CASE_ERASURE) {
     if (tb.erased_checked != tb.erased_blocks) {
       fail("%ld of %ld blocks with an erased write left the design", tb.erased_checked,
@@ -692,10 +895,11 @@ int tb_finish(int decoded_pulses, int uncorrectable_pulses, int64_t engine_decod
          "next start %ld\n",
          tb.reason_count[0], tb.reason_count[1], tb.reason_count[2], tb.reason_count[3],
          tb.reason_count[4], tb.reason_count[5]);
-  printf("model: nonzero decodes %ld, commits %ld, flips %ld, stale %ld, budget %ld, "
-         "same-slot %ld, retired nonzero %ld\n",
+  printf("model: nonzero decodes %ld, commits %ld, flips %ld, stale %ld (late %ld), budget %ld, "
+         "same-slot %ld, retired nonzero %ld (late %ld), forced shifts %ld\n",
          activity->nonzero, activity->commits, activity->flip_writes, activity->stale_drops,
-         activity->budget_drops, activity->same_slot_drops, activity->retire_nonzero);
+         activity->late_stale_drops, activity->budget_drops, activity->same_slot_drops,
+         activity->retire_nonzero, activity->late_retire_nonzero, activity->forced_shifts);
   printf("%s: %ld errors\n", tb.errors ? "FAIL" : "PASS", tb.errors);
   return (int)tb.errors;
 }

@@ -6,7 +6,6 @@ module cfec_decoder_tb;
   localparam int SOFT_BITS = WRITE_BITS * SOFT_W;
   localparam int DRAIN_WAIT = 600;  // idle clocks after the last write
   localparam int WATCHDOG_CYCLES = 200000;
-  localparam int MAX_BLOCKS = 1024;
   localparam realtime HALF_PERIOD = 1.25ns;
 
   import "DPI-C" function int tb_start(
@@ -19,6 +18,7 @@ module cfec_decoder_tb;
   import "DPI-C" function int tb_next_write(
     output int                 gap,
     output int                 reset_clocks,
+    output int                 flush,
     output bit [SOFT_BITS-1:0] soft_bits,
     output int                 write_index,
     output int                 block_start,
@@ -27,17 +27,18 @@ module cfec_decoder_tb;
     output int                 discontinuity
   );
   import "DPI-C" function void tb_write_applied();
+  import "DPI-C" function void tb_completed(input int clock);
   import "DPI-C" function void tb_reset();
   import "DPI-C" function void tb_block(
     input int flagged,
     input int frame_start
   );
   import "DPI-C" function void tb_drain(
+    input int                  clock,
     input int                  row_group,
     input bit [WRITE_BITS-1:0] bits,
     input bit [WRITE_BITS-1:0] flips
   );
-  import "DPI-C" function void tb_latency(input int clocks);
   import "DPI-C" function void tb_protocol_error(
     input int block_valid,
     input int drain_valid,
@@ -114,9 +115,6 @@ module cfec_decoder_tb;
   // MONITOR
   longint engine_decode_total;
   longint flip_write_total;
-  int completions;
-  int drained;
-  int completion_cycle[MAX_BLOCKS];
   int decoded_pulses;
   int uncorrectable_pulses;
   logic was_in_reset;
@@ -131,8 +129,6 @@ module cfec_decoder_tb;
     if (!rst_n) begin
       if (!was_in_reset) tb_reset();
       was_in_reset <= 1'b1;
-      completions <= 0;
-      drained <= 0;
       decoded_pulses <= 0;
       uncorrectable_pulses <= 0;
       engine_decode_total <= 0;
@@ -140,10 +136,7 @@ module cfec_decoder_tb;
     end else begin
       was_in_reset <= 1'b0;
 
-      if (fill.valid && fill.write_index == 4'(WRITES_PER_BLOCK - 1)) begin
-        completion_cycle[completions%MAX_BLOCKS] <= clock_count();
-        completions <= completions + 1;
-      end
+      if (fill.valid && fill.write_index == 4'(WRITES_PER_BLOCK - 1)) tb_completed(clock_count());
 
       // The descriptor belongs to the clock of the first row group
       if (block.valid != (drain.valid && drain.row_group == 0)) begin
@@ -153,15 +146,7 @@ module cfec_decoder_tb;
         tb_block(int'(block.flagged), int'(block.frame_start));
       end
 
-      if (drain.valid) begin
-        tb_drain(int'(drain.row_group), drain.bits, drain.flips);
-        if (drain.row_group == 4'(WRITES_PER_BLOCK - 1)) begin
-          if (drained + 6 < completions) begin
-            tb_latency(clock_count() - completion_cycle[(drained+6)%MAX_BLOCKS]);
-          end
-          drained <= drained + 1;
-        end
-      end
+      if (drain.valid) tb_drain(clock_count(), int'(drain.row_group), drain.bits, drain.flips);
 
       decoded_pulses <= decoded_pulses + int'(status.block_decoded);
       uncorrectable_pulses <= uncorrectable_pulses + int'(status.block_uncorrectable);
@@ -175,6 +160,7 @@ module cfec_decoder_tb;
   int seed;
   int gap;
   int reset_clocks;
+  int flush;
   bit [SOFT_BITS-1:0] soft_bits;
   /* verilator lint_off UNUSEDSIGNAL */
   int write_index;
@@ -205,12 +191,21 @@ module cfec_decoder_tb;
     rst_n <= 1'b1;
 
     while (tb_next_write(
-        gap, reset_clocks, soft_bits, write_index, block_start, frame_start, erased, discontinuity
+        gap,
+        reset_clocks,
+        flush,
+        soft_bits,
+        write_index,
+        block_start,
+        frame_start,
+        erased,
+        discontinuity
     ) != 0) begin
-      // Idle clocks
+      // Idle clocks, the first one carrying a flush
       for (int i = 0; i < gap; i++) begin
         @(posedge clk);
         fill.valid <= 1'b0;
+        fill.flush <= flush != 0 && i == 0;
       end
 
       // Datapath reset under traffic
@@ -224,6 +219,7 @@ module cfec_decoder_tb;
 
       @(posedge clk);
       fill.valid <= 1'b1;
+      fill.flush <= 1'b0;
       fill.rows <= soft_bits;
       fill.write_index <= 4'(write_index);
       fill.block_start <= block_start != 0;
