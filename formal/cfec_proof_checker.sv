@@ -113,8 +113,8 @@ module cfec_proof_checker
   // DISCARDED CROSSING UPDATES
   // A bank 0 column-part flip read in this interval changes a W0 bit that the
   // retiring store covers, but its update never reaches that store. Late
-  // commits in slots 0 to 9 aim at the column accumulator instead, whose
-  // newer half is not covered.
+  // commits, applied up to slot RETIRE_SLOT - 2, aim at the column
+  // accumulator instead, whose newer half is not covered.
   synd_t [N-1:0] discarded;
   synd_t [N-1:0] discarded_next;
 
@@ -123,7 +123,7 @@ module cfec_proof_checker
     for (int index = 0; index < COMMIT_BUDGET; index++) begin
       int port;
       port = flip_port(0, FLIP_COLUMN_PART, index);
-      if (flip_valid[port] && slot_count >= SLOT_COUNT_W'(DECODE_DEPTH)) begin
+      if (flip_valid[port] && slot_count >= SLOT_COUNT_W'(RETIRE_SLOT - 1)) begin
         discarded_next[flip_row[port]] ^= CONTRIBUTIONS[N+int'(flip_column[port])];
       end
     end
@@ -232,10 +232,11 @@ module cfec_proof_checker
   // These hold by construction. They are asserted so that the induction
   // does not start from states the harness cannot reach.
 
-  // The retiring store is cleared only after its last late commit
+  // The retiring store is cleared only at its retirement slot, after its
+  // last late commit
   a_clear_after_late_commits :
   assert property (@(posedge clk)
-      !reset_seen || !retiring_cleared || slot_count >= SLOT_COUNT_W'(DECODE_DEPTH))
+      !reset_seen || !retiring_cleared || slot_count >= SLOT_COUNT_W'(RETIRE_SLOT))
   else $error("retiring store cleared in slot %0d", slot_count);
 
   // The row in the window's write stage is the last row the harness wrote

@@ -9,6 +9,7 @@ module cfec_sched_harness
     input logic fill_frame_start,
     input logic fill_erased,
     input logic fill_discontinuity,
+    input logic fill_flush,
 
     input logic              gate_enable,
     input logic              three_core,
@@ -37,7 +38,8 @@ module cfec_sched_harness
   cfec_status_if status ();
 
   // FILL SEQUENCE
-  // Writes come in block order, as the interleaver sends them, at any rate
+  // Writes come in block order, as the interleaver sends them, at any rate.
+  // The flush strobe comes between blocks, in a clock without a write.
   logic [3:0] write_index;
 
   always_ff @(posedge clk) begin
@@ -56,6 +58,7 @@ module cfec_sched_harness
   assign fill.erased = fill_erased;
   assign fill.discontinuity = fill_discontinuity;
   assign fill.three_core = three_core;
+  assign fill.flush = fill_flush && !fill_valid && write_index == '0;
 
   // FREE CONTROL
   assign cfg.modulation = MOD_QPSK;

@@ -58,6 +58,7 @@ package cfec_pkg;
   localparam int ENGINES = BANKS * ENGINE_LANES;
   localparam int ISSUE_SLOTS = 2 * TILES;  // slots per interval
   localparam int DECODE_DEPTH = 10;  // read-to-commit depth in slots
+  localparam int RETIRE_SLOT = DECODE_DEPTH + 2;  // retiring store checked and cleared
   localparam int COMMIT_BUDGET = 8;  // row-part and column-part flips per bank per slot
 
   // Flip port order: flip j of bank b is on port (2b + part) * COMMIT_BUDGET + j,

@@ -8,6 +8,8 @@ module cfec_cover_sched
     input logic [      3:0] slot_index,
     input logic             iteration_start,
     input logic [BANKS-1:0] gated_now,
+    input logic [BANKS-1:0] gated,
+    input logic [BANKS-1:0] bank_read,
     input logic [BANKS-1:0] pair_ready,
     input logic             early_now,
     input logic             early_end,
@@ -17,12 +19,18 @@ module cfec_cover_sched
     input logic             leaving_erased,
     input logic             leaving_w0_flip,
     input logic             first_write,
-    input logic             discontinuity
+    input logic             discontinuity,
+    input logic             forced_shift,
+    input logic             flushing
 );
 
   // POWER
   c_bank_gated :
   cover property (@(posedge clk) rst_n && issuing && iteration_start && |(gated_now & pair_ready));
+
+  // A bank gated through the second iteration reads again at slot 0
+  c_gated_bank_reopens :
+  cover property (@(posedge clk) rst_n && issuing && slot_index == '0 && |(gated & bank_read));
 
   c_early_end :
   cover property (@(posedge clk)
@@ -41,6 +49,16 @@ module cfec_cover_sched
   c_discontinuity_block :
   cover property (@(posedge clk) rst_n && first_write && discontinuity);
 
+  // FLUSH
+  c_forced_shift :
+  cover property (@(posedge clk) rst_n && forced_shift);
+
+  c_forced_shift_back_to_back :
+  cover property (@(posedge clk) rst_n && forced_shift && issuing);
+
+  c_flush_ends_at_write :
+  cover property (@(posedge clk) rst_n && flushing && first_write);
+
 endmodule
 
 bind cfec_sched cfec_cover_sched u_cover (
@@ -50,6 +68,8 @@ bind cfec_sched cfec_cover_sched u_cover (
     .slot_index     (slot_index),
     .iteration_start(iteration_start),
     .gated_now      (gated_now),
+    .gated          (gated),
+    .bank_read      (issue.bank_read),
     .pair_ready     (pair_ready),
     .early_now      (early_now),
     .early_end      (early_end),
@@ -59,5 +79,7 @@ bind cfec_sched cfec_cover_sched u_cover (
     .leaving_erased (blocks[leaving_slot].erased),
     .leaving_w0_flip(leaving_w0_flip),
     .first_write    (fill_first),
-    .discontinuity  (fill.discontinuity)
+    .discontinuity  (fill.discontinuity),
+    .forced_shift   (forced_shift),
+    .flushing       (flushing)
 );

@@ -10,6 +10,12 @@ module cfec_decoder_checker
     input slot_t                              fill_slot,
     input logic                               clear,
     input store_t                             clear_store,
+    input store_t                             accumulator_store,
+    input logic   [3:0]                       slot_index,
+    input logic   [     BANKS-1:0][ENGINE_LANES-1:0] own_valid,
+    input store_t [     BANKS-1:0]             own_store,
+    input logic   [    FLIP_PORTS-1:0]        cross_valid,
+    input store_t [    FLIP_PORTS-1:0]        cross_store,
     input logic   [    FLIP_PORTS-1:0]        flip_valid,
     input slot_t  [    FLIP_PORTS-1:0]        flip_slot,
     input row_t   [    FLIP_PORTS-1:0]        flip_row,
@@ -130,6 +136,39 @@ module cfec_decoder_checker
       end
       if (advance) slot_count++;
 
+      // COMMIT TARGETS
+      // Commits land in issue slots only. The retiring store takes none from
+      // its check at RETIRE_SLOT on, since the clear would drop it, and the
+      // column accumulator takes none at all.
+      for (int port = 0; port < FLIP_PORTS; port++) begin
+        if (cross_valid[port]) begin
+          a_commit_in_slot :
+          assert (advance)
+          else $error("crossing port %0d commits outside an issue slot", port);
+          a_commit_before_check :
+          assert (!(cross_store[port] == clear_store && slot_index >= 4'(RETIRE_SLOT)))
+          else $error("crossing port %0d commits into the retired store %0d", port,
+                      cross_store[port]);
+          a_commit_not_accumulator :
+          assert (cross_store[port] != accumulator_store)
+          else $error("crossing port %0d commits into the column accumulator %0d", port,
+                      cross_store[port]);
+        end
+      end
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (|own_valid[bank]) begin
+          a_own_in_slot :
+          assert (advance)
+          else $error("bank %0d commits outside an issue slot", bank);
+          a_own_before_check :
+          assert (!(own_store[bank] == clear_store && slot_index >= 4'(RETIRE_SLOT)))
+          else $error("bank %0d commits into the retired store %0d", bank, own_store[bank]);
+          a_own_not_accumulator :
+          assert (own_store[bank] != accumulator_store)
+          else $error("bank %0d commits into the column accumulator %0d", bank, own_store[bank]);
+        end
+      end
+
       // DRAIN AHEAD OF FILL
       if (fill_valid && drain_seen && fill_slot == draining_slot) begin
         a_drain_ahead_of_fill :
@@ -182,6 +221,12 @@ bind cfec_decoder cfec_decoder_checker u_checker (
     .fill_slot       (window_control.fill_slot),
     .clear           (store_control.clear),
     .clear_store     (store_control.clear_store),
+    .accumulator_store(store_control.accumulator_store),
+    .slot_index      (issue.slot_index),
+    .own_valid       (commit.own_valid),
+    .own_store       (commit.own_store),
+    .cross_valid     (commit.cross_valid),
+    .cross_store     (commit.cross_store),
     .flip_valid      (flips.valid),
     .flip_slot       (flips.slot),
     .flip_row        (flips.row),

@@ -2,7 +2,8 @@
 module cfec_engine_bank_checker
   import cfec_pkg::*;
 #(
-    parameter int BANK = 0
+    parameter int BANK   = 0,
+    parameter int STAGES = 2
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -11,6 +12,8 @@ module cfec_engine_bank_checker
     input logic                           advance,
     input logic                           bank_read,
     input logic                           pipeline_busy,
+    input logic                           read_valid,
+    input logic [STAGES-1:0]              tag_valid,
     input logic                           tag_valid_last,
     input logic                           output_valid,
     input logic [ENGINE_LANES-1:0]        lane_active_last,
@@ -46,6 +49,19 @@ module cfec_engine_bank_checker
   a_busy_gate_open :
   assert property (@(posedge clk) disable iff (!started || !rst_n) pipeline_busy |-> gate_enable)
   else $error("bank %0d clock gated with a decode in flight", BANK);
+
+  // The gated registers must take every read and move every decode on, so a
+  // closed clock in a clock that needs it shows up as a stuck stage
+  a_read_taken :
+  assert property (@(posedge clk) disable iff (!started || !rst_n)
+    advance |=> read_valid == $past(bank_read))
+  else $error("bank %0d lost a read to its clock gate", BANK);
+
+  a_decodes_move_on :
+  assert property (@(posedge clk) disable iff (!started || !rst_n)
+    advance |=> tag_valid == $past({tag_valid[STAGES-2:0], read_valid})
+                && output_valid == $past(tag_valid[STAGES-1]))
+  else $error("bank %0d lost a decode in flight to its clock gate", BANK);
 
   a_controls_known :
   assert property (@(posedge clk) disable iff (!started || !rst_n) !$isunknown(
@@ -134,7 +150,8 @@ module cfec_engine_bank_checker
 endmodule
 
 bind cfec_engine_bank cfec_engine_bank_checker #(
-    .BANK(BANK)
+    .BANK  (BANK),
+    .STAGES(ENGINE_LATENCY)
 ) u_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -143,6 +160,8 @@ bind cfec_engine_bank cfec_engine_bank_checker #(
     .advance             (issue.advance),
     .bank_read           (issue.bank_read[BANK]),
     .pipeline_busy       (pipeline_busy),
+    .read_valid          (read_valid),
+    .tag_valid           (tag_valid),
     .tag_valid_last      (tag_valid[ENGINE_LATENCY-1]),
     .output_valid        (output_valid),
     .lane_active_last    (lane_active[ENGINE_LATENCY-1]),

@@ -187,6 +187,9 @@ module cfec_window_checker
   // next preload of that half, fails here.
   slot_t [1:0] held_slot;
   logic [1:0][WRITES_PER_BLOCK-1:0] held_groups;
+  slot_t leaving_slot;
+
+  assign leaving_slot = control_fill_slot + slot_t'(1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -196,8 +199,8 @@ module cfec_window_checker
         held_groups[hold_bank][hold_write_group] <= 1'b1;
       end
       if (shift) begin
-        held_slot[fill_slot[0]]   <= fill_slot + slot_t'(2);
-        held_groups[fill_slot[0]] <= '0;
+        held_slot[leaving_slot[0]]   <= leaving_slot;
+        held_groups[leaving_slot[0]] <= '0;
       end
     end
   end

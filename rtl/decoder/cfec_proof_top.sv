@@ -29,6 +29,7 @@ module cfec_proof_top
 );
 
   localparam int SLOT_COUNT_W = $clog2(ISSUE_SLOTS + 1);
+  localparam int LATE_SLOTS = RETIRE_SLOT - 1;  // slots that apply commits of the last interval
   localparam int HELD_W = $clog2(SLOTS + 1);
   localparam int DRAIN_COUNT_W = $clog2(N + 1);
 
@@ -74,12 +75,12 @@ module cfec_proof_top
   assign last_row = rows_written == row_t'(N - 1);
   assign slots_done = slot_count >= SLOT_COUNT_W'(ISSUE_SLOTS - 1);
 
-  // Late commits into the retiring store land in slots 0 to 9, so the clear
-  // and the drain wait for slot 10
+  // Late commits into the retiring store are applied up to slot
+  // LATE_SLOTS - 1, so the clear and the drain wait for the retirement slot
   assign clear_now = rst_n && clear_request && !retiring_cleared
-      && slot_count >= SLOT_COUNT_W'(DECODE_DEPTH);
+      && slot_count >= SLOT_COUNT_W'(RETIRE_SLOT);
   assign drain_start_now = rst_n && drain_request && !drain_started && !drain_busy
-      && slot_count >= SLOT_COUNT_W'(DECODE_DEPTH) && blocks_done >= HELD_W'(SLOTS - 1);
+      && slot_count >= SLOT_COUNT_W'(RETIRE_SLOT) && blocks_done >= HELD_W'(SLOTS - 1);
 
   // The write that completes a block waits until the interval has had all of
   // its issue slots, the retiring store is cleared and the leaving block has
@@ -169,8 +170,9 @@ module cfec_proof_top
   end
 
   // COMMITS
-  // A decode commits DECODE_DEPTH slots after its read. Commits in slots 0 to
-  // 9 were read in the previous interval, whose roles were one block behind.
+  // A decode is applied LATE_SLOTS slots after its read, one slot after its
+  // commit slot. Commits applied in slots 0 to LATE_SLOTS - 1 were read in the
+  // previous interval, whose roles were one block behind.
   logic                                 late;
   logic  [      3:0]                    read_slot_index;
   row_t                                 entry;
@@ -183,8 +185,8 @@ module cfec_proof_top
   row_t  [BANKS-1:0][COMMIT_BUDGET-1:0] column_flip_row;
   synd_t [BANKS-1:0]                    own_syndrome;
 
-  assign late = slot_count < SLOT_COUNT_W'(DECODE_DEPTH);
-  assign read_slot_index = slot_count[3:0] + 4'(ISSUE_SLOTS - DECODE_DEPTH);
+  assign late = slot_count < SLOT_COUNT_W'(LATE_SLOTS);
+  assign read_slot_index = slot_count[3:0] + 4'(ISSUE_SLOTS - LATE_SLOTS);
   assign entry = row_t'(read_slot_index[2:0]);
 
   always_comb begin

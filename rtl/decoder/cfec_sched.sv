@@ -19,8 +19,7 @@ module cfec_sched
 
   localparam int LAST_WRITE = WRITES_PER_BLOCK - 1;
   localparam int LAST_SLOT = ISSUE_SLOTS - 1;
-  localparam int RETIRE_SLOT = DECODE_DEPTH;  // last late commit lands one clock before
-  localparam int EARLY_END_SLOT = DECODE_DEPTH;
+  localparam int SECOND_ITERATION = TILES;
   localparam int LAST_FRAME_BLOCK = BLOCKS_PER_FRAME - 1;
 
   typedef struct packed {
@@ -49,6 +48,26 @@ module cfec_sched
   assign fill_first = fill.valid && fill.write_index == 4'd0;
   assign fill_last  = fill.valid && fill.write_index == 4'(LAST_WRITE);
 
+  // SHIFT
+  // A forced shift passes over the filling slot while the window flushes. It
+  // is taken in a clock without a write once slot 15 is issued, so the next
+  // clock is slot 0, exactly as after a completing write.
+  logic flushing;  // from the flush strobe to the first write of the next block
+  logic forced_shift;
+  logic shift;  // the next clock is slot 0 with new roles
+
+  assign forced_shift = (flushing || fill.flush) && !fill.valid
+      && (!issuing || slot_index == 4'(LAST_SLOT));
+  assign shift = fill_last || forced_shift;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || fill_first) begin
+      flushing <= 1'b0;
+    end else if (fill.flush) begin
+      flushing <= 1'b1;
+    end
+  end
+
   // ROLES
   slot_t [BANKS-1:0] pair_store;
   slot_t [BANKS-1:0] older_slot;
@@ -70,8 +89,12 @@ module cfec_sched
   assign store_control.accumulator_store = store_t'(fill_block + slot_t'(1));
 
   // ISSUE
+  // Gating decides at slot 0 and 8 on the registered zero flags. The leading
+  // store took fill writes up to the shift, which its flag does not show yet,
+  // so bank 4 is never gated at slot 0.
   logic [BANKS-1:0] pair_ready;
   logic [BANKS-1:0] gated_now;
+  logic [BANKS-1:0] gate_mask;
   logic [BANKS-1:0] pair_zero;
   logic iteration_start;
   logic early_now;
@@ -84,8 +107,9 @@ module cfec_sched
       pair_zero[bank] = store_control.zero[pair_store[bank]];
     end
     iteration_start = slot_index[2:0] == 3'd0;
-    gated_now = iteration_start ? (pair_zero & {BANKS{cfg.gate_enable}}) : gated;
-    early_now = cfg.gate_enable && slot_index >= 4'(EARLY_END_SLOT) && &pair_zero;
+    gate_mask = {slot_index[3], {(BANKS - 1) {1'b1}}} & {BANKS{cfg.gate_enable}};
+    gated_now = iteration_start ? (pair_zero & gate_mask) : gated;
+    early_now = cfg.gate_enable && slot_index >= 4'(RETIRE_SLOT) && &pair_zero;
     reads_stopped = early_end || early_now;
   end
 
@@ -97,9 +121,6 @@ module cfec_sched
   assign issue.bank_newer = pair_store;
   assign issue.bank_older = older_slot;
 
-  // A gated bank keeps its own clock open until its last decode has left
-  assign bank_clock_enable = issue.bank_read | {BANKS{!cfg.gate_enable}};
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fill_block <= '0;
@@ -108,7 +129,7 @@ module cfec_sched
       gated <= '0;
       early_end <= 1'b0;
     end else begin
-      if (fill_last) begin
+      if (shift) begin
         fill_block <= fill_block + slot_t'(1);
         issuing <= 1'b1;
         slot_index <= '0;
@@ -124,9 +145,42 @@ module cfec_sched
     end
   end
 
+  // CLOCK ENABLES
+  // Each enable is a flop that leads the read by one clock. It opens for every
+  // ready pair before slot 0 and slot 8, where the gating decision is not
+  // known yet, and then follows the reads, which stay the functional gate. A
+  // bank keeps its clock on its own while a decode is in flight.
+  logic [BANKS-1:0] ready_after_shift;
+  logic [BANKS-1:0] bank_open;
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS - 1; bank++) begin
+      ready_after_shift[bank] = pair_ready[bank+1];
+    end
+    ready_after_shift[BANKS-1] = fill_last && blocks[pair_store[BANKS-1]].held
+        && !blocks[fill_block].start;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_open <= '0;
+    end else if (shift) begin
+      bank_open <= ready_after_shift | {BANKS{!cfg.gate_enable}};
+    end else if (issuing && slot_index == 4'(SECOND_ITERATION - 1)) begin
+      bank_open <= pair_ready | {BANKS{!cfg.gate_enable}};
+    end else if (issuing && slot_index != 4'(LAST_SLOT)) begin
+      bank_open <= issue.bank_read | {BANKS{!cfg.gate_enable}};
+    end else begin
+      bank_open <= {BANKS{!cfg.gate_enable}};
+    end
+  end
+
+  assign bank_clock_enable = bank_open;
+
   // RETIREMENT
-  // The retiring pair is checked once its last commit has landed and is then
-  // cleared, before it becomes the column accumulator at the next shift.
+  // The retiring pair is checked on its zero flag once the flag shows the last
+  // late commit, and is cleared in the same slot, before it becomes the column
+  // accumulator at the next shift.
   logic retire_slot;
   logic retire_failed;
   logic leaving_w0_flip;
@@ -152,7 +206,18 @@ module cfec_sched
       first_block <= 1'b1;
       last_frame_block <= 3'(LAST_FRAME_BLOCK);
     end else begin
-      if (fill_first) begin
+      if (forced_shift) begin
+        blocks[fill_block] <= '{
+            held: 1'b0,
+            start: 1'b1,
+            erased: 1'b0,
+            w0_flip: 1'b0,
+            row_pair_failed: 1'b0,
+            frame_start: 1'b0,
+            frame_block: '0,
+            three_core: 1'b0
+        };
+      end else if (fill_first) begin
         logic [2:0] frame_block;
         frame_block = (fill.frame_start || last_frame_block == 3'(LAST_FRAME_BLOCK))
             ? 3'd0 : last_frame_block + 3'd1;

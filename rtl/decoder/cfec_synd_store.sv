@@ -128,6 +128,7 @@ module cfec_synd_store
     cfec_synd_store_slot u_slot (
         .clk              (clk),
         .rst_n            (rst_n),
+        .advance          (issue.advance),
         .own_select       (own_select[store]),
         .bank_own_valid   (commit.own_valid),
         .bank_own_syndrome(commit.own_syndrome),

@@ -7,6 +7,7 @@ module cfec_synd_store_slot
 ) (
     input logic clk,
     input logic rst_n,
+    input logic advance,
 
     input logic  [BANKS-1:0]                   own_select,      // banks whose own store this is
     input logic  [BANKS-1:0][ENGINE_LANES-1:0] bank_own_valid,
@@ -157,7 +158,16 @@ module cfec_synd_store_slot
   end
 
   // ZERO FLAG
-  assign zero = ~|visible;
+  // Loaded from the entry registers in issue slots only, so that in slot s it
+  // shows the store as the read of slot s-2 saw it, whatever the idle clocks.
+  // The gating decision then starts from a flop and not from the commit path.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      zero <= 1'b1;
+    end else if (advance) begin
+      zero <= ~|syndromes;
+    end
+  end
 
   // TILE VIEWS
   synd_t [TILES-1:0][ENGINE_LANES-1:0] visible_tiles;

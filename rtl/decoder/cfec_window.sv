@@ -69,13 +69,14 @@ module cfec_window
   // PRELOAD OF THE DRAIN BLOCK
   // The hard decisions of the leaving block are copied out of its bank right
   // after the shift, while the fill uses the other bank. The next block goes
-  // into the same slot, and its fill can meet the drain in that bank.
+  // into the same slot, and its fill can meet the drain in that bank. Slot 0
+  // marks the shift, so a forced shift without a write starts it too.
   logic   shift;
   logic   preload_active;
   slot_t  preload_slot;
   group_t preload_group;
 
-  assign shift = fill_write && fill_group == group_t'(LAST_GROUP);
+  assign shift = issue.advance && issue.slot_index == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -84,7 +85,7 @@ module cfec_window
       preload_group  <= '0;
     end else if (shift) begin
       preload_active <= 1'b1;
-      preload_slot   <= fill_slot + slot_t'(2);
+      preload_slot   <= control.fill_slot + slot_t'(1);
       preload_group  <= '0;
     end else if (preload_active) begin
       preload_active <= preload_group != group_t'(LAST_GROUP);

@@ -6,7 +6,7 @@ interface cfec_store_ctrl_if;
   store_t accumulator_store;  // takes its column contributions
   logic clear;  // clear_store is zeroed at this edge
   store_t clear_store;
-  logic [STORES-1:0] zero;  // all entries zero as a read in this clock sees them
+  logic [STORES-1:0] zero;  // all entries zero as a read two slots earlier saw them
 
   modport scheduler(output leading_store, accumulator_store, clear, clear_store, input zero);
   modport store(input leading_store, accumulator_store, clear, clear_store, output zero);
