@@ -152,6 +152,19 @@ module cfec_arbiter_harness
   // reaches it
   localparam int READ_STAGES = CONTEXT_STAGES - 3;
 
+  // Tile and store of pair 0 of the read that many slots ago
+  function automatic logic [2:0] contexts_tile(int age);
+    logic [3:0] read_slot;
+    read_slot = slot_index - 4'(age + 1);
+    return read_slot[2:0];
+  endfunction
+
+  function automatic store_t contexts_base(int age);
+    slot_t read_block;
+    read_block = fill_block - slot_t'(int'(slot_index) < age + 1);
+    return store_t'(read_block + slot_t'(SLOTS - BANKS));
+  endfunction
+
   always_comb begin
     contexts_follow = 1'b1;
     for (int stage = 0; stage < CONTEXT_STAGES; stage++) begin
@@ -172,6 +185,11 @@ module cfec_arbiter_harness
         end
       end
     end
+    if (int'(advances) > CONTEXT_STAGES
+        && (u_arbiter.commit_tile != contexts_tile(CONTEXT_STAGES)
+        || u_arbiter.commit_base != contexts_base(CONTEXT_STAGES))) begin
+      contexts_follow = 1'b0;
+    end
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int lane = 0; lane < ENGINE_LANES; lane++) begin
         if ((int'(advances) <= READ_STAGES && u_arbiter.checking[bank][lane].valid)
@@ -187,5 +205,155 @@ module cfec_arbiter_harness
 
   a_contexts_follow_slots :
   assert property (@(posedge clk) !rst_n || contexts_follow);
+
+  // STALE MARKS
+  // While the watched position's last flip is less than DECODE_DEPTH + 1 slots
+  // old, every decode of either of its codewords that was read in or before
+  // the slot of that flip carries a mark that will drop it: the touched flag
+  // of its parity until the lookup, then the early stale flag, the late stale
+  // flag of two slots, and no grant. These marks make the induction close.
+  localparam int COMMIT_STAGE = CONTEXT_STAGES + 1;
+  localparam int LANE_W = $clog2(ENGINE_LANES);
+
+  logic [STORES-1:0][N-1:0][1:0] touched_flags;
+
+  for (genvar store = 0; store < STORES; store++) begin : g_touched_store
+    for (genvar entry = 0; entry < N; entry++) begin : g_touched_entry
+      assign touched_flags[store][entry] =
+          u_store.g_store[store].u_slot.g_entry[entry].u_entry.touched;
+    end
+  end
+
+  logic       window_open;
+  slot_t      watch_slot;
+  row_t       watch_row;
+  row_t       watch_column;
+  logic [3:0] watch_age;  // slots since the flip, from 1
+  logic       marks_hold;
+  logic [7:0] debug_stage;
+  logic [7:0] debug_bank;
+  logic [7:0] debug_lane;
+
+  assign window_open = u_arbiter.u_flip_order_checker.window_open;
+  assign watch_slot = u_arbiter.u_flip_order_checker.watch_slot;
+  assign watch_row = u_arbiter.u_flip_order_checker.watch_row;
+  assign watch_column = u_arbiter.u_flip_order_checker.watch_column;
+  assign watch_age = 4'(u_arbiter.u_flip_order_checker.age);
+
+  // The row codeword of a bit of slot s is entry row of store s, and its
+  // column codeword is entry column of store s+1
+  function automatic logic on_watch(store_t store, row_t entry);
+    return (store == store_t'(watch_slot) && entry == watch_row)
+        || (store == store_t'(watch_slot + slot_t'(1)) && entry == watch_column);
+  endfunction
+
+  always_comb begin
+    marks_hold = 1'b1;
+    debug_stage = '0;
+    debug_bank = '0;
+    debug_lane = '0;
+    for (int stage = 1; stage <= COMMIT_STAGE; stage++) begin
+      store_t base;
+      logic [2:0] tile;
+      logic parity;
+      base = contexts_base(stage - 1);
+      tile = contexts_tile(stage - 1);
+      parity = (slot_index - 4'(stage)) >= 4'(TILES);
+      for (int bank = 0; bank < BANKS; bank++) begin
+        for (int lane = 0; lane < ENGINE_LANES; lane++) begin
+          store_t store;
+          row_t entry;
+          logic decode;
+          logic marked;
+          store = store_t'(base + store_t'(bank));
+          entry = row_t'({tile, LANE_W'(lane)});
+          decode = 1'b0;
+          marked = 1'b1;
+          if (stage <= READ_STAGES) begin
+            decode = u_arbiter.reads[stage-1][bank];
+            marked = touched_flags[store][entry][parity];
+          end else if (stage == READ_STAGES + 1) begin
+            decode = u_arbiter.checking[bank][lane].valid;
+            marked = touched_flags[store][entry][parity];
+          end else if (stage == READ_STAGES + 2) begin
+            decode = u_arbiter.budgeting[bank][lane].valid;
+            marked = u_arbiter.budget_early_stale[bank][lane];
+          end else if (stage == READ_STAGES + 3) begin
+            decode = u_arbiter.select_admitted[bank][lane];
+            marked = u_arbiter.select_far_stale[bank][lane];
+          end else begin
+            decode = u_arbiter.committed[bank][lane];
+            marked = 1'b0;
+          end
+          if (window_open && int'(advances) > stage && stage > int'(watch_age)
+              && on_watch(store, entry) && decode && !marked) begin
+            marks_hold = 1'b0;
+            debug_stage = 8'(stage);
+            debug_bank = 8'(bank);
+            debug_lane = 8'(lane);
+          end
+        end
+      end
+    end
+  end
+
+  a_stale_marks :
+  assert property (@(posedge clk) !rst_n || marks_hold);
+
+  // The engine assumption holds on every decode in the arbiter
+  logic flips_differ;
+
+  function automatic logic distinct(input logic [1:0] valid, input logic [1:0] row_part,
+                                    input row_t [1:0] offset);
+    return !(valid[0] && valid[1]) || row_part[0] != row_part[1] || offset[0] != offset[1];
+  endfunction
+
+  always_comb begin
+    flips_differ = 1'b1;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int lane = 0; lane < ENGINE_LANES; lane++) begin
+        for (int stage = 0; stage < 4; stage++) begin
+          logic decode;
+          logic [1:0] valid;
+          logic [1:0] row_part;
+          row_t [1:0] offset;
+          case (stage)
+            0: decode = u_arbiter.checking[bank][lane].valid;
+            1: decode = u_arbiter.budgeting[bank][lane].valid;
+            2: decode = u_arbiter.selecting[bank][lane].valid;
+            default: decode = u_arbiter.committed[bank][lane];
+          endcase
+          for (int index = 0; index < 2; index++) begin
+            case (stage)
+              0: begin
+                valid[index] = u_arbiter.checking[bank][lane].flip[index].valid;
+                row_part[index] = u_arbiter.checking[bank][lane].flip[index].row_part;
+                offset[index] = u_arbiter.checking[bank][lane].flip[index].offset;
+              end
+              1: begin
+                valid[index] = u_arbiter.budgeting[bank][lane].flip[index].valid;
+                row_part[index] = u_arbiter.budgeting[bank][lane].flip[index].row_part;
+                offset[index] = u_arbiter.budgeting[bank][lane].flip[index].offset;
+              end
+              2: begin
+                valid[index] = u_arbiter.selecting[bank][lane].flip[index].valid;
+                row_part[index] = u_arbiter.selecting[bank][lane].flip[index].row_part;
+                offset[index] = u_arbiter.selecting[bank][lane].flip[index].offset;
+              end
+              default: begin
+                valid[index] = u_arbiter.commit_decodes[bank][lane].flip[index].valid;
+                row_part[index] = u_arbiter.commit_decodes[bank][lane].flip[index].row_part;
+                offset[index] = u_arbiter.commit_decodes[bank][lane].flip[index].offset;
+              end
+            endcase
+          end
+          if (decode && !distinct(valid, row_part, offset)) flips_differ = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_stage_flips_differ :
+  assert property (@(posedge clk) !rst_n || flips_differ);
 
 endmodule
