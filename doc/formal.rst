@@ -186,10 +186,10 @@ No bit flipped twice
 
 We prove, at N = 16, that the commit arbiter never flips one window position
 twice through decodes whose read-to-commit windows overlap, and never flips
-one position from two ports in one clock. The real arbiter and the real
-syndrome store are in the proof, because the stale-drop rule reads the
-store's touched flags. The window is left out. It applies the flip ports one
-for one, so the property is stated on the ports.
+one position from two ports in one clock. The proof is unbounded. The real
+arbiter and the real syndrome store are in the proof, because the early stale
+drop reads the store's touched flags. The window is left out. It applies the
+flip ports one for one, so the property is stated on the ports.
 
 At N = 8 the arbiter has one lane per bank and does not elaborate, so N = 16
 (two lanes per bank, GF(2^5) with no braid code) is the smallest size. The
@@ -199,17 +199,72 @@ The harness (``formal/cfec_arbiter_harness.sv``) gives every bank free
 candidates in every slot: valid, syndrome, and two flips with free positions.
 Two assumptions stand for the engines: a position lies in the codeword
 (below 2N), and the two flips of one decode differ. Bank reads are free in
-every slot, which covers gating, early end and pairs that are not held.
-Intervals follow each other without idle clocks, and ``rst_n`` starts the
-roles and the slot index anywhere. Idle clocks move neither the pipeline nor a
-touched flag, so they add no behaviour. Fills and clears change syndromes
-only, so they are tied off.
+every slot, which covers gating, early end, flushes and pairs that are not
+held. Intervals follow each other without idle clocks, and ``rst_n`` starts
+the roles and the slot index anywhere and can fall in any clock. Idle clocks
+move neither the pipeline, nor a touched flag, nor a commit, so they add no
+behaviour. Fills and clears change syndromes only, so they are tied off.
 
 The checker (``cfec_flip_order_checker``) is bound into the arbiter. It
 watches one position, spelled by free bits or taken from a flipped port that
 free bits pick. A flip of the watched position opens a window of
-DECODE_DEPTH + 1 = 11 slots, and another flip of it inside the window means
-that the second decode was read before the first one committed.
+DECODE_DEPTH + 1 = 12 slots, and another flip of it inside the window means
+that the second decode was read before the first one committed. The free
+bits are the syndrome of bank 0 lane 0, which is free in the proof and varies
+with the data in simulation.
+
+Invariants
+~~~~~~~~~~
+
+The two port properties are not inductive on their own, because the state
+that keeps a stale decode from committing is spread over the store and four
+arbiter stages. Three harness assertions strengthen them.
+
+Only a decode of one of the two codewords of a bit can flip it: entry r of
+store s (its row codeword) or entry c of store s+1 (its column codeword) for
+bit W[r][c] of slot s. Every commit that flips the bit also updates both
+codewords, except the discarded bank 0 crossing update into W0's row
+codeword, whose store is no longer read by any bank. So while the window of a
+watched flip is open, every decode of either codeword that was read in or
+before the slot in which the flip landed must carry the mark that drops it.
+``a_stale_marks`` states this stage by stage for a read k slots old, where
+the flip is a slots old:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - k
+     - Decodes with k > a must have
+   * - issued, in the engines
+     - 1 to 8
+     - the touched flag of the read's parity set in the store
+   * - check
+     - 9
+     - the same touched flag, which the lookup reads
+   * - budget
+     - 10
+     - the early stale flag, if valid
+   * - select
+     - 11
+     - the late stale flag of slot t+9, if admitted
+   * - commit
+     - 12
+     - no grant
+
+A flip that lands at slot t+10 is applied while the decode is in the select
+stage, and a flip at slot t+9 while it is in the budget stage. The arbiter
+works both out from its commit register in that clock, so they are not
+marks. A touched flag is cleared only by a read of its own parity and tile,
+which comes 16 slots after the read it serves. The read 8 slots later by the
+next iteration clears the other flag, so it needs no special case here.
+
+``a_contexts_follow_slots`` ties the store and slot that each stage carries
+to the issue slots, and ``a_stage_decodes_agree`` requires every decode in
+the stages to have two distinct flips and the budget stage's registered
+needs to count its own flips. Without them the induction starts from states
+that no run reaches, where a port takes two flips or a stage names a store
+that no bank reads at that slot.
 
 .. list-table::
    :header-rows: 1
@@ -217,42 +272,24 @@ that the second decode was read before the first one committed.
    * - Property
      - Meaning
    * - ``a_no_overlapping_flips``
-     - the watched position is not flipped again within 11 slots of its last
+     - the watched position is not flipped again within 12 slots of its last
        flip
    * - ``a_one_flip_per_bit``
      - at most one port flips the watched position in a clock
+   * - ``a_stale_marks`` (harness)
+     - the marks of the table above
    * - ``a_contexts_follow_slots`` (harness)
      - the store and slot that the arbiter carries with each read follow the
        issue slots
+   * - ``a_stage_decodes_agree`` (harness)
+     - the decodes in the stages keep the engine assumption, and the budget
+       needs match them
 
-The free bits are the syndrome of bank 0 lane 0, which is free in the proof
-and varies with the data in simulation. The checker runs in every decoder and
-top-level test.
-
-This proof is bounded. A k-induction of depth 14 gave no answer in six
-minutes. Without the third property it fails on reads that no schedule makes
-(a bank 0 column-part flip whose carried store sends the discarded crossing
-update onto a pair that is still decoded), and with it the solver did not
-finish. The bounded run starts from ``rst_n`` with the slot index and the roles
-free, and reads begin in the first clock after it. A decode read in that clock
-flips in clock 12, and the assertions sample one clock late, so a depth of
-14 + d covers every pair of decodes read up to d slots apart. We run depth 17
-(d up to 3), which takes each path of the stale-drop rule:
-
-- d = 0, two decodes of one slot, which the same-slot rule and the port
-  order must keep apart;
-- d = 1, the commit of the slot before, which the arbiter works out from its
-  own commit register;
-- d = 2, an update that lands at the edge of the check, seen through the
-  store's update hit;
-- d = 3, an update recorded in a touched flag.
-
-Reads 4 to 10 slots apart take the touched-flag path with more slots in
-between. The one case that differs is a read 8 slots later of the same entry
-by the next iteration, which clears the touched flag of the other parity. The
-proof does not reach it, and simulation checks it with the same assertion.
-Other decodes can only drop the two that flip a position, never admit them,
-so a longer history before the first read adds no way to fail.
+The proof is a k-induction of depth DEPTH with smtbmc and yices. It takes
+TIME on one core. The two port properties are clocked assertions in the
+bound checker and run in every decoder and top-level test. The harness
+assertions read the store and arbiter registers across units and exist only
+in the proof harness. RUNHARNESS
 
 Fixed latency
 -------------

@@ -154,9 +154,7 @@ module cfec_arbiter_harness
 
   // Tile and store of pair 0 of the read that many slots ago
   function automatic logic [2:0] contexts_tile(int age);
-    logic [3:0] read_slot;
-    read_slot = slot_index - 4'(age + 1);
-    return read_slot[2:0];
+    return slot_index[2:0] - 3'(age + 1);
   endfunction
 
   function automatic store_t contexts_base(int age);
@@ -230,9 +228,6 @@ module cfec_arbiter_harness
   row_t       watch_column;
   logic [3:0] watch_age;  // slots since the flip, from 1
   logic       marks_hold;
-  logic [7:0] debug_stage;
-  logic [7:0] debug_bank;
-  logic [7:0] debug_lane;
 
   assign window_open = u_arbiter.u_flip_order_checker.window_open;
   assign watch_slot = u_arbiter.u_flip_order_checker.watch_slot;
@@ -249,9 +244,6 @@ module cfec_arbiter_harness
 
   always_comb begin
     marks_hold = 1'b1;
-    debug_stage = '0;
-    debug_bank = '0;
-    debug_lane = '0;
     for (int stage = 1; stage <= COMMIT_STAGE; stage++) begin
       store_t base;
       logic [2:0] tile;
@@ -285,12 +277,9 @@ module cfec_arbiter_harness
             decode = u_arbiter.committed[bank][lane];
             marked = 1'b0;
           end
-          if (window_open && int'(advances) > stage && stage > int'(watch_age)
+          if (window_open && stage > int'(watch_age)
               && on_watch(store, entry) && decode && !marked) begin
             marks_hold = 1'b0;
-            debug_stage = 8'(stage);
-            debug_bank = 8'(bank);
-            debug_lane = 8'(lane);
           end
         end
       end
@@ -300,16 +289,23 @@ module cfec_arbiter_harness
   a_stale_marks :
   assert property (@(posedge clk) !rst_n || marks_hold);
 
-  // The engine assumption holds on every decode in the arbiter
-  logic flips_differ;
+  // The engine assumption holds on every decode in the arbiter, and the
+  // budget stage counts the flips of its own decodes
+  logic decodes_agree;
+  logic budgets_agree;
 
   function automatic logic distinct(input logic [1:0] valid, input logic [1:0] row_part,
                                     input row_t [1:0] offset);
     return !(valid[0] && valid[1]) || row_part[0] != row_part[1] || offset[0] != offset[1];
   endfunction
 
+  function automatic int needs(input logic [1:0] valid, input logic [1:0] row_part,
+                               input logic part);
+    return int'(valid[0] && row_part[0] == part) + int'(valid[1] && row_part[1] == part);
+  endfunction
+
   always_comb begin
-    flips_differ = 1'b1;
+    decodes_agree = 1'b1;
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int lane = 0; lane < ENGINE_LANES; lane++) begin
         for (int stage = 0; stage < 4; stage++) begin
@@ -347,13 +343,47 @@ module cfec_arbiter_harness
               end
             endcase
           end
-          if (decode && !distinct(valid, row_part, offset)) flips_differ = 1'b0;
+          if (decode && !distinct(valid, row_part, offset)) decodes_agree = 1'b0;
+          if (stage == 1 && decode
+              && (int'(u_arbiter.budget_row_needs[bank][lane]) != needs(valid, row_part, 1'b1)
+              || int'(u_arbiter.budget_column_needs[bank][lane]) != needs(valid, row_part, 1'b0)))
+          begin
+            decodes_agree = 1'b0;
+          end
         end
       end
     end
   end
 
-  a_stage_flips_differ :
-  assert property (@(posedge clk) !rst_n || flips_differ);
+  // The port offsets of the select stage count the admitted flips below
+  always_comb begin
+    budgets_agree = 1'b1;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      int row_below;
+      int column_below;
+      row_below = 0;
+      column_below = 0;
+      for (int lane = 0; lane < ENGINE_LANES; lane++) begin
+        logic [1:0] valid;
+        logic [1:0] row_part;
+        for (int index = 0; index < 2; index++) begin
+          valid[index] = u_arbiter.selecting[bank][lane].flip[index].valid;
+          row_part[index] = u_arbiter.selecting[bank][lane].flip[index].row_part;
+        end
+        if (u_arbiter.select_admitted[bank][lane]
+            && (int'(u_arbiter.select_budget_before[bank][lane].row) != row_below
+            || int'(u_arbiter.select_budget_before[bank][lane].column) != column_below)) begin
+          budgets_agree = 1'b0;
+        end
+        if (u_arbiter.select_admitted[bank][lane]) begin
+          row_below += needs(valid, row_part, 1'b1);
+          column_below += needs(valid, row_part, 1'b0);
+        end
+      end
+    end
+  end
+
+  a_stage_decodes_agree :
+  assert property (@(posedge clk) !rst_n || decodes_agree && budgets_agree);
 
 endmodule

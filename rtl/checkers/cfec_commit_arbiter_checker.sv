@@ -22,6 +22,7 @@ module cfec_commit_arbiter_checker
   logic [BANKS-1:0][ENGINE_LANES-1:0][COUNT_W-1:0] select_row_needs;
   logic [BANKS-1:0][ENGINE_LANES-1:0][COUNT_W-1:0] select_column_needs;
   int granted_flips[BANKS][2];  // flips of the last granted decodes per bank and part
+  logic flips_known;  // an issue slot has passed since rst_n
   int port_flips[BANKS][2];
 
   always @(posedge clk) started <= 1'b1;
@@ -56,6 +57,14 @@ module cfec_commit_arbiter_checker
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flips_known <= 1'b0;
+    end else if (advance) begin
+      flips_known <= 1'b1;
+    end
+  end
+
   // Needs of the select stage, and flips of the granted decodes to meet their
   // ports in the next issue slot
   always_ff @(posedge clk) begin
@@ -80,7 +89,7 @@ module cfec_commit_arbiter_checker
   end
 
   always @(posedge clk) begin
-    if (rst_n && started && advance) begin
+    if (rst_n && flips_known && advance) begin
       for (int bank = 0; bank < BANKS; bank++) begin
         for (int part = 0; part < 2; part++) begin
           a_every_flip_on_a_port :
