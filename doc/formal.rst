@@ -285,11 +285,25 @@ that no bank reads at that slot.
      - the decodes in the stages keep the engine assumption, and the budget
        needs match them
 
-The proof is a k-induction of depth DEPTH with smtbmc and yices. It takes
-TIME on one core. The two port properties are clocked assertions in the
-bound checker and run in every decoder and top-level test. The harness
-assertions read the store and arbiter registers across units and exist only
-in the proof harness. RUNHARNESS
+The proof is a k-induction of depth 3 with smtbmc and bitwuzla. Every
+arbiter register that the harness assertions leave free is computed from
+constrained registers within the two slots before, so depth 3 closes. With
+yices the same induction gave no answer in 17 minutes on the loaded machine.
+A bounded proof was also tried, from ``rst_n`` with two slots of older reads
+before the first of the two decodes, which needs depth 28 to cover reads up
+to 11 slots apart. Its steps doubled in time from depth 14 on, so it was
+dropped.
+
+The two port properties are clocked assertions in the bound checker and run
+in every decoder and top-level test. The harness assertions read registers of
+the store and the arbiter together, so they stay in the harness. The
+testbench ``flip_order_n16`` runs the harness in Verilator with random
+inputs that keep the engine assumptions, flip offsets drawn mostly from the
+tiles of the next two reads, and resets in mid-traffic, so every property of
+the proof also runs in simulation. Seed 1 gives 40,000 clocks, 8 resets,
+148,443 flips, 88,634 early stale drops, 17,436 late stale drops and 9,318
+same-slot drops, and the test fails if a drop rule or a reset does not
+occur.
 
 Fixed latency
 -------------
@@ -408,10 +422,11 @@ of about 57 took several times longer, and the store runs then hit their
      - 9 s
    * - ``flip_order``
      - N = 16
-     - smtbmc yices
-     - 17, bounded
-     - pass to depth 17
-     - 177 s
+     - smtbmc bitwuzla
+     - 3, induction
+     - pass, unbounded
+     - 513 s, 134 s of processor time (run alone beside other jobs at a
+       load of about 18)
 
 Faults planted in copies
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -455,7 +470,6 @@ copy of the RTL under ``build/`` and running the same proof on it.
 Not covered by the new proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The flip order is bounded at d = 3 slots, as described above.
 - The flip order proof leaves out the window, the engines and the scheduler.
   Free bank reads and free candidates stand for them.
 - The output stage proof does not check ``tkeep`` or the drop counts, and it

@@ -1,10 +1,10 @@
 [options]
-mode bmc
-depth 17
+mode prove
+depth 3
 timeout 1800
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --no-synthesis-define --unroll-limit 1000000 -f formal/cfec_arbiter_proof.f --top cfec_arbiter_harness
