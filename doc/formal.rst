@@ -37,10 +37,11 @@ more:
   block comes no earlier than the last of the 16 issue slots of the interval.
   The shift follows in the next clock, and the issue slots are the first 16
   clocks after it.
-- A decode of bank b commits DECODE_DEPTH = 10 slots after its read, into the
-  slots and stores that its pair had at the read. Commits in slots 0 to 9 were
-  therefore read in the previous interval. A bank commits only when both blocks
-  of its pair were held at the read.
+- A decode of bank b commits DECODE_DEPTH = 11 slots after its read, and the
+  store and window apply it in the next issue slot, 12 slots after the read,
+  into the slots and stores that its pair had at the read. Commits applied in
+  slots 0 to 11 were therefore read in the previous interval. A bank commits
+  only when both blocks of its pair were held at the read.
 - A decode flips at most two distinct positions of its entry, the entry of
   the tile it read. It adds the sum of their contributions to its own entry and
   sends the crossing updates of Arbitration rule 4. A bank 0 column-part
@@ -48,9 +49,9 @@ more:
   store.
 - No bit is flipped twice in one clock. Bank b and bank b+1 can only meet on
   the diagonal bit of W(b+1), and there the bank b+1 flip is dropped.
-- The retiring store is cleared once, at slot 10 or later, and before the next
-  shift.
-- The drain of the leaving block starts at slot 10 or later, and a row of a
+- The retiring store is cleared once, at RETIRE_SLOT = 13 or later, and
+  before the next shift.
+- The drain of the leaving block starts at slot 13 or later, and a row of a
   slot is written only after the drain has read it.
 - ``rst_n`` can fall in any clock.
 
@@ -96,7 +97,7 @@ Bank 0 column-part flips read in the current interval change W0 bits that the
 retiring store covers, but their crossing updates are discarded. The checker
 keeps those discarded contributions per entry, and the retiring store must
 equal its recomputed syndrome XOR them. Late bank 0 column-part flips (slots 0
-to 9) would have gone to the column accumulator, whose newer half is not
+to 11) would have gone to the column accumulator, whose newer half is not
 covered, so they need no such record.
 
 Properties
@@ -113,7 +114,7 @@ so the same text runs in the proof and in Verilator.
    * - ``a_store_matches_window`` (64)
      - store s, entry e equals the recomputed syndrome, for every s and e
    * - ``a_clear_after_late_commits``
-     - the harness has cleared the retiring store only at slot 10 or later
+     - the harness has cleared the retiring store only at slot 13 or later
    * - ``a_stage_follows_fill``
      - the window's write stage holds the row the harness wrote last
 
@@ -174,6 +175,10 @@ Not covered
   are outside the properties and are removed before the proof.
 - The touched flags, the read registers and the zero flags of the store are
   not checked.
+- The harness makes no forced shifts. A forced shift moves the roles as a
+  completing write does and writes nothing, so the stores see only a shift
+  without the last rows of a block, and simulation checks it with the same
+  invariant.
 - The harness replaces the scheduler and the arbiter, so their own mapping,
   the stale-drop rule and the budget are not part of this proof. Only their
   guarantee that no bit is flipped twice in one slot is assumed here, and
@@ -258,26 +263,53 @@ Fixed latency
 -------------
 
 We prove that the scheduler starts the drain of the leaving block exactly
-DECODE_DEPTH + 2 = 12 clocks after the write that completes a block, whatever
-the zero flags, bank gating, early end and block flags do. The leaving block
-is the one filled six blocks before the completed one, and its drain starts
-only if it was ever filled since ``rst_n``. The drain never starts at any
-other time.
+RETIRE_SLOT + 2 = 15 clocks after each shift decision, whatever the zero
+flags, bank gating, early end and block flags do. A shift decision is the
+write that completes a block or, while the window flushes, a forced shift.
+The leaving block is the one in the slot two ahead of the filling slot, and
+its drain starts only if that slot holds a block, so a slot that a forced
+shift passed over never drains. The drain never starts at any other time.
 
 The harness (``formal/cfec_sched_harness.sv``) builds the scheduler at
 N = 32 on its own. Fill writes come at any rate, with their write index
 counting in order from ``rst_n``, so a block always takes 16 writes. The
-zero flags of the eight stores, ``GATE_EN``, the bank 0 W0 flips, the
-erasure, frame-start and discontinuity marks, the drain's first row group and
-``rst_n`` are free in every clock. The harness has no assumptions.
+flush strobe is free in every clock between blocks without a write, which is
+when the interleaver may send it. The zero flags of the eight stores,
+``GATE_EN``, the bank 0 W0 flips, the erasure, frame-start and discontinuity
+marks, the drain's first row group and ``rst_n`` are free in every clock. The
+harness has no assumptions.
 
-The checker (``cfec_sched_checker``) is bound into the scheduler. It counts
-completed blocks from ``rst_n``, keeps which slots have been filled and
-counts down from each completing write. One assertion,
-``a_drain_latency_fixed``, requires ``drain_start`` to be high exactly when
-the count reaches its end for a filled leaving block, with the drain slot of
-that block. The proof is unbounded, by abc pdr. The checker also runs in
-every decoder and top-level test.
+The checker (``cfec_sched_checker``) is bound into the scheduler. It keeps its
+own model of the flush and of the clocks since the last shift decision, keeps
+which slots hold a block and counts down from each shift decision.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``a_drain_latency_fixed``
+     - ``drain_start`` is high exactly when the count ends for a leaving slot
+       that holds a block, with the drain slot of that block
+   * - ``a_forced_shift_rule``
+     - the scheduler makes a forced shift exactly in the clocks that the
+       Flush section gives
+   * - ``a_forced_shift_without_write``
+     - a forced shift never comes with a write or inside a block
+   * - ``a_interval_slots``, ``a_slots_consecutive``
+     - every interval has its 16 issue slots in the 16 clocks from its shift
+       clock, and no block completes before its slot 15
+   * - ``a_enable_leads_read``
+     - every bank that reads has its registered clock enable open in that
+       clock
+   * - ``a_flush_between_blocks``
+     - the flush strobe comes in a clock without a write and between blocks,
+       which the harness gives by construction
+
+The proof is unbounded, by abc pdr. The checker also runs in every decoder
+and top-level test. The engine bank checker adds, in simulation, that every
+read and every decode in flight moves on in each issue slot, so a clock gate
+closed too early shows up as a lost decode.
 
 Output order and frames
 -----------------------
@@ -393,8 +425,8 @@ copy of the RTL under ``build/`` and running the same proof on it.
      - fails, ``a_drain_latency_fixed`` at clock 125
    * - ``sched_latency``
      - retirement waits for the end of early end
-     - passes, because early end cannot begin before slot 11, so the fault
-       changes nothing
+     - passes, because early end cannot begin before the retirement slot, so
+       the fault changes nothing
    * - ``output_order``
      - ``rst_n`` owes a closing beat even with no frame open
      - fails, ``a_frame_one_last`` at clock 3

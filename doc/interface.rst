@@ -579,8 +579,9 @@ from the clock after the write that completes the last of them until the first
 write of the next block.
 
 While the window flushes, the scheduler makes a forced shift in every clock in
-which the 16 slots of the current interval have been issued and no write
-arrives. A forced shift takes no write. The filling slot that it passes over
+which no write arrives and slot 15 of the current interval is issued or has
+been issued. Like a completing write, a forced shift makes the next clock the
+shift clock, with slot 0 and the new roles. A forced shift takes no write. The filling slot that it passes over
 enters the window as W5, empty and start-marked, and the next slot becomes the
 filling slot. An empty slot is never filled, decoded, checked or drained, and
 every pair that holds one is never decoded. The block just before an empty

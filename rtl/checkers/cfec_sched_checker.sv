@@ -7,13 +7,15 @@ module cfec_sched_checker
     input logic       fill_valid,
     input logic [3:0] fill_write_index,
     input logic       fill_flush,
+    input logic       fill_discontinuity,
     input logic       forced_shift,
     input logic       advance,
     input logic [3:0] slot_index,
     input logic [BANKS-1:0] bank_read,
     input logic [BANKS-1:0] bank_clock_enable,
     input logic       drain_start,
-    input slot_t      drain_slot
+    input slot_t      drain_slot,
+    input logic       drain_flagged
 );
 
   // Drain start is registered in the clock after the retirement slot, and
@@ -122,25 +124,44 @@ module cfec_sched_checker
   // slot leaves, and it drains if it holds a block.
   slot_t              filling;
   logic [SLOTS-1:0]   filled;
+  logic [SLOTS-1:0]   started;  // start-marked block or empty slot
+  logic               first_block;
   logic [COUNT_W-1:0] countdown;  // clocks until the drain of the leaving block
   logic               expect_drain;
+  logic               expect_flag;  // the slot after the leaving block is start-marked
   slot_t              expect_slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       filling      <= '0;
       filled       <= '0;
+      started      <= '0;
+      first_block  <= 1'b1;
       countdown    <= '0;
       expect_drain <= 1'b0;
+      expect_flag  <= 1'b0;
       expect_slot  <= '0;
-    end else if (expect_shift) begin
-      filling         <= filling + slot_t'(1);
-      filled[filling] <= block_done;
-      countdown       <= COUNT_W'(DRAIN_LATENCY);
-      expect_drain    <= filled[slot_t'(filling+slot_t'(2))];
-      expect_slot     <= slot_t'(filling + slot_t'(2));
-    end else if (countdown != '0) begin
-      countdown <= countdown - COUNT_W'(1);
+    end else begin
+      if (first_write) begin
+        started[filling] <= first_block || fill_discontinuity;
+        first_block <= 1'b0;
+      end else if (fill_valid && fill_discontinuity) begin
+        started[filling] <= 1'b1;
+      end
+
+      if (expect_shift) begin
+        filling         <= filling + slot_t'(1);
+        filled[filling] <= block_done;
+        countdown       <= COUNT_W'(DRAIN_LATENCY);
+        expect_drain    <= filled[slot_t'(filling+slot_t'(2))];
+        expect_flag     <= started[slot_t'(filling+slot_t'(3))];
+        expect_slot     <= slot_t'(filling + slot_t'(2));
+        if (!block_done) begin
+          started[filling] <= 1'b1;
+        end
+      end else if (countdown != '0) begin
+        countdown <= countdown - COUNT_W'(1);
+      end
     end
   end
 
@@ -153,6 +174,12 @@ module cfec_sched_checker
   else $error("drain start %0b in slot %0d, expected %0b in slot %0d", drain_start, drain_slot,
               countdown == COUNT_W'(1) && expect_drain, expect_slot);
 
+  // A block before a start mark or an empty slot leaves flagged, because its
+  // column pair was never checked
+  a_flag_before_gap :
+  assert property (@(posedge clk) !reset_seen || !drain_start || !expect_flag || drain_flagged)
+  else $error("block in slot %0d leaves unflagged before a start-marked slot", drain_slot);
+
 endmodule
 
 bind cfec_sched cfec_sched_checker u_checker (
@@ -161,11 +188,13 @@ bind cfec_sched cfec_sched_checker u_checker (
     .fill_valid      (fill.valid),
     .fill_write_index(fill.write_index),
     .fill_flush      (fill.flush),
+    .fill_discontinuity(fill.discontinuity),
     .forced_shift    (forced_shift),
     .advance         (issue.advance),
     .slot_index      (issue.slot_index),
     .bank_read       (issue.bank_read),
     .bank_clock_enable(bank_clock_enable),
     .drain_start     (drain_start),
-    .drain_slot      (drain_slot)
+    .drain_slot      (drain_slot),
+    .drain_flagged   (drain_flagged)
 );
