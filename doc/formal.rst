@@ -299,6 +299,8 @@ which slots hold a block and counts down from each shift decision.
    * - ``a_interval_slots``, ``a_slots_consecutive``
      - every interval has its 16 issue slots in the 16 clocks from its shift
        clock, and no block completes before its slot 15
+   * - ``a_flag_before_gap``
+     - a block whose successor slot is start-marked or empty leaves flagged
    * - ``a_enable_leads_read``
      - every bank that reads has its registered clock enable open in that
        clock
@@ -456,8 +458,9 @@ Not covered by the new proofs
 - The output stage proof does not check ``tkeep`` or the drop counts, and it
   does not show that an owed closing beat is ever sent while ``tready`` stays
   low, which no bound can.
-- The scheduler proof checks the drain start and slot, not the block flags or
-  the descriptor.
+- The scheduler proof checks the drain start and slot and the flag of a block
+  before a start-marked or empty slot, not the other flag rules or the
+  descriptor.
 - Each proof is at one small size. The larger builds use the same RTL and run
   the same checkers in simulation.
 

@@ -2,8 +2,7 @@
 module cfec_proof_checker
   import cfec_pkg::*;
 #(
-    localparam int SLOT_COUNT_W = $clog2(ISSUE_SLOTS + 1),
-    localparam int HELD_W = $clog2(SLOTS + 1)
+    localparam int SLOT_COUNT_W = $clog2(ISSUE_SLOTS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,7 +13,8 @@ module cfec_proof_checker
     input soft_t [ROWS_PER_WRITE-1:0][N-1:0] fill_rows,
     input logic                              clear,
 
-    input logic [      HELD_W-1:0] blocks_done,
+    input logic                    shift,
+    input logic [       SLOTS-1:0] held,
     input logic [SLOT_COUNT_W-1:0] slot_count,
     input logic                    retiring_cleared,
 
@@ -130,7 +130,7 @@ module cfec_proof_checker
   end
 
   always @(posedge clk) begin
-    if (!rst_n || clear || (fill_valid && int'(fill_write_index) == WRITES_PER_BLOCK - 1)) begin
+    if (!rst_n || clear || shift) begin
       discarded <= '0;
     end else begin
       discarded <= discarded_next;
@@ -142,16 +142,11 @@ module cfec_proof_checker
   // s of slot s wherever those hold filled blocks, with these exceptions:
   // the leading store (n) and the column accumulator (n+1) see only the rows
   // of block n written so far, the accumulator has no newer half yet, and
-  // the retiring store (n+2) covers nothing once it is cleared.
+  // the retiring store (n+2) covers nothing once it is cleared. A slot that a
+  // forced shift passed over holds no block.
   logic [STORES-1:0][N-1:0] older_rows;
   logic [STORES-1:0][N-1:0] newer_rows;
   logic [N-1:0] written_rows;
-
-  function automatic logic block_held(input slot_t slot);
-    slot_t distance;
-    distance = fill_slot - slot;
-    return distance != '0 && HELD_W'(distance) <= blocks_done;
-  endfunction
 
   always_comb begin
     for (int row = 0; row < N; row++) begin
@@ -166,8 +161,8 @@ module cfec_proof_checker
       older = newer - slot_t'(1);
       role = newer - fill_slot;
 
-      older_rows[store] = older == fill_slot ? written_rows : {N{block_held(older)}};
-      newer_rows[store] = newer == fill_slot ? written_rows : {N{block_held(newer)}};
+      older_rows[store] = older == fill_slot ? written_rows : {N{held[older]}};
+      newer_rows[store] = newer == fill_slot ? written_rows : {N{held[newer]}};
       if (role == slot_t'(1)) newer_rows[store] = '0;
       if (role == slot_t'(2) && retiring_cleared) begin
         older_rows[store] = '0;
@@ -268,7 +263,8 @@ bind cfec_proof_top cfec_proof_checker u_checker (
     .fill_stage_slot(u_window.fill_slot),
     .fill_stage_group(u_window.fill_group),
     .clear(store_control.clear),
-    .blocks_done(blocks_done),
+    .shift(shift_next),
+    .held(held),
     .slot_count(slot_count),
     .retiring_cleared(retiring_cleared),
     .flip_valid(flips.valid),

@@ -12,6 +12,7 @@ module cfec_proof_top
     input logic  [MAG_W-1:0] rel_threshold,
     input logic              clear_request,
     input logic              drain_request,
+    input logic              flush_request = 1'b0,  // free in the proof, tied off in simulation
 
     input logic [BANKS-1:0]                          decode_request,
     input logic [BANKS-1:0][DECODE_FLIPS-1:0]        flip_request,
@@ -29,8 +30,8 @@ module cfec_proof_top
 );
 
   localparam int SLOT_COUNT_W = $clog2(ISSUE_SLOTS + 1);
-  localparam int LATE_SLOTS = RETIRE_SLOT - 1;  // slots that apply commits of the last interval
   localparam int HELD_W = $clog2(SLOTS + 1);
+  localparam int LATE_SLOTS = RETIRE_SLOT - 1;  // slots that apply commits of the last interval
   localparam int DRAIN_COUNT_W = $clog2(N + 1);
 
   // One decode lane per bank and one row per write keep every commit of a
@@ -51,7 +52,8 @@ module cfec_proof_top
   // BLOCK SEQUENCE
   slot_t                     block_slot;  // slot of the filling block n
   row_t                      rows_written;  // rows of block n written so far
-  logic  [       HELD_W-1:0] blocks_done;  // completed blocks, saturating at SLOTS
+  logic  [        SLOTS-1:0] held;  // slots that hold a completed block
+  logic  [       HELD_W-1:0] blocks_done;  // blocks completed or passed over, saturating
   logic  [ SLOT_COUNT_W-1:0] slot_count;  // issue slot, ISSUE_SLOTS once past them
   logic                      retiring_cleared;
   logic                      drain_started;  // the leaving block has begun to drain
@@ -65,7 +67,11 @@ module cfec_proof_top
   logic                      drain_start_now;
   logic  [DRAIN_COUNT_W-1:0] free_rows;
   logic                      fill_now;
+  logic                      forced_shift;
   logic                      shift_next;
+  slot_t                     leaving_slot;
+
+  assign leaving_slot = block_slot + slot_t'(1);
 
   // A block occupies its slot until the drain has read it. Once the drain
   // moves on to another slot, the slot it left is free.
@@ -80,29 +86,38 @@ module cfec_proof_top
   assign clear_now = rst_n && clear_request && !retiring_cleared
       && slot_count >= SLOT_COUNT_W'(RETIRE_SLOT);
   assign drain_start_now = rst_n && drain_request && !drain_started && !drain_busy
-      && slot_count >= SLOT_COUNT_W'(RETIRE_SLOT) && blocks_done >= HELD_W'(SLOTS - 1);
+      && slot_count >= SLOT_COUNT_W'(RETIRE_SLOT) && held[leaving_slot];
 
-  // The write that completes a block waits until the interval has had all of
-  // its issue slots, the retiring store is cleared and the leaving block has
-  // begun to drain
+  // A shift, by the write that completes a block or forced between blocks
+  // without a write, waits until the interval has had all of its issue slots,
+  // the retiring store is cleared and the leaving block has begun to drain.
+  // A forced shift leaves the filling slot empty.
+  logic shift_ready;
+
+  assign shift_ready = slots_done && (retiring_cleared || clear_now)
+      && (drain_started || !held[leaving_slot]);
   assign fill_now = rst_n && fill_request && DRAIN_COUNT_W'(rows_written) < free_rows
-      && (!last_row || (slots_done && (retiring_cleared || clear_now)
-                        && (drain_started || blocks_done < HELD_W'(SLOTS - 1))));
-  assign shift_next = fill_now && last_row;
+      && (!last_row || shift_ready);
+  assign forced_shift = rst_n && flush_request && !fill_request && rows_written == '0
+      && shift_ready;
+  assign shift_next = (fill_now && last_row) || forced_shift;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       block_slot       <= '0;
       rows_written     <= '0;
+      held             <= '0;
       blocks_done      <= '0;
       slot_count       <= SLOT_COUNT_W'(ISSUE_SLOTS);
       retiring_cleared <= 1'b1;
     end else if (shift_next) begin
-      block_slot       <= block_slot + slot_t'(1);
-      rows_written     <= '0;
-      blocks_done      <= blocks_done + HELD_W'(blocks_done < HELD_W'(SLOTS));
-      slot_count       <= '0;
-      retiring_cleared <= 1'b0;
+      block_slot         <= block_slot + slot_t'(1);
+      rows_written       <= '0;
+      held[block_slot]   <= !forced_shift;
+      held[leaving_slot] <= 1'b0;
+      blocks_done        <= blocks_done + HELD_W'(blocks_done < HELD_W'(SLOTS));
+      slot_count         <= '0;
+      retiring_cleared   <= 1'b0;
     end else begin
       rows_written     <= rows_written + row_t'(fill_now);
       slot_count       <= slot_count + SLOT_COUNT_W'(slot_count < SLOT_COUNT_W'(ISSUE_SLOTS));
@@ -156,16 +171,17 @@ module cfec_proof_top
   assign store_control.clear_store = store_t'(block_slot + slot_t'(2));
 
   // READS
-  // Pair b is (W(b), W(b+1)), held once block n-6+b has been filled.
+  // Pair b is (W(b), W(b+1)), read when both of its slots hold a block.
   always_comb begin
     issue.advance = rst_n && slot_count < SLOT_COUNT_W'(ISSUE_SLOTS);
     issue.slot_index = slot_count[3:0];
     issue.tile = slot_count[2:0];
     for (int bank = 0; bank < BANKS; bank++) begin
-      issue.bank_read[bank]  = issue.advance && blocks_done >= HELD_W'(BANKS + 1 - bank);
       issue.bank_older[bank] = block_slot + slot_t'(SLOTS + bank - BANKS - 1);
       issue.bank_newer[bank] = block_slot + slot_t'(SLOTS + bank - BANKS);
       issue.bank_store[bank] = store_t'(issue.bank_newer[bank]);
+      issue.bank_read[bank] = issue.advance && held[issue.bank_older[bank]]
+          && held[issue.bank_newer[bank]];
     end
   end
 
@@ -193,8 +209,8 @@ module cfec_proof_top
     for (int bank = 0; bank < BANKS; bank++) begin
       older_slot[bank] = block_slot + slot_t'(SLOTS + bank - BANKS - 1) - slot_t'(late);
       newer_slot[bank] = older_slot[bank] + slot_t'(1);
-      decode_now[bank] = issue.advance && decode_request[bank]
-          && int'(blocks_done) >= BANKS + 1 - bank + int'(late);
+      decode_now[bank] = issue.advance && decode_request[bank] && held[older_slot[bank]]
+          && held[newer_slot[bank]];
     end
   end
 
