@@ -306,19 +306,21 @@ int main(int argc, char **argv) {
   if (threads < 1 || threads > 16) threads = 4;
 
   /* Configurations */
-  /* Target 2 and the choice of P, then the same schedule without marks and
-     with marks at higher LLRs */
-  configs[config_count++] = (sweep_config_t){"quantized P=4", 0, 4, 3, 0.0};
-  configs[config_count++] = (sweep_config_t){"double P=4", 1, 4, 0, RELIABLE_LLR};
+  /* Target 2 at the RTL's budget and the choice of P, then the same schedule
+     without marks and with marks at other LLRs */
+  configs[config_count++] = (sweep_config_t){"quantized P=8", 0, CFEC_COMMIT_BUDGET, 3, 0.0};
+  configs[config_count++] = (sweep_config_t){"double P=8", 1, CFEC_COMMIT_BUDGET, 0, RELIABLE_LLR};
   configs[config_count++] = (sweep_config_t){"quantized P=2", 0, 2, 3, 0.0};
-  configs[config_count++] = (sweep_config_t){"quantized P=8", 0, 8, 3, 0.0};
+  configs[config_count++] = (sweep_config_t){"quantized P=4", 0, 4, 3, 0.0};
   configs[config_count++] = (sweep_config_t){"quantized unlimited", 0, 0, 3, 0.0};
   configs[config_count++] = (sweep_config_t){"quantized P=2 no marks", 0, 2, 0, 0.0};
   configs[config_count++] = (sweep_config_t){"quantized P=4 no marks", 0, 4, 0, 0.0};
   configs[config_count++] = (sweep_config_t){"quantized P=8 no marks", 0, 8, 0, 0.0};
   configs[config_count++] = (sweep_config_t){"quantized unlimited no marks", 0, 0, 0, 0.0};
-  configs[config_count++] = (sweep_config_t){"double P=4 marks at LLR 12", 1, 4, 0, 12.0};
-  configs[config_count++] = (sweep_config_t){"double P=4 marks at LLR 24", 1, 4, 0, 24.0};
+  configs[config_count++] =
+      (sweep_config_t){"double P=8 marks at LLR 12", 1, CFEC_COMMIT_BUDGET, 0, 12.0};
+  configs[config_count++] =
+      (sweep_config_t){"double P=8 marks at LLR 24", 1, CFEC_COMMIT_BUDGET, 0, 24.0};
 
   FILE *report = fopen(report_name, "w");
   if (!report) {
@@ -383,6 +385,8 @@ int main(int argc, char **argv) {
   /* REPORT */
   fprintf(report, "Window decoder threshold sweep\n\n");
   fprintf(report, "N %d, QPSK over AWGN, A = 64, LLR = 128 y / sigma^2, GATE_EN 1\n", block_side);
+  fprintf(report, "schedule: DECODE_DEPTH %d, RETIRE_SLOT %d, gating on the registered zero flags\n",
+          CFEC_DECODE_DEPTH, CFEC_RETIRE_SLOT);
   fprintf(report, "quantized: 8-bit samples, thresholds from round(sigma^2), REL_THR 3\n");
   fprintf(report, "double: unquantized samples, reliable when |LLR| >= %.0f\n", RELIABLE_LLR);
   fprintf(report, "target output BER %.0e over payload bits, first %d blocks skipped\n", TARGET_BER,
@@ -407,19 +411,19 @@ int main(int argc, char **argv) {
   }
 
   fprintf(report, "Results\n");
-  fprintf(report, "  target 2 loss, quantized minus double at P=4: %.3f dB (limit 0.25)\n",
+  fprintf(report, "  target 2 loss, quantized minus double at P=8: %.3f dB (limit 0.25)\n",
           threshold[0] - threshold[1]);
-  double with_marks[4] = {threshold[2], threshold[0], threshold[3], threshold[4]};
+  double with_marks[4] = {threshold[2], threshold[3], threshold[0], threshold[4]};
   report_budget(report, "with marks (REL_THR 3)", with_marks);
   report_budget(report, "without marks", threshold + 5);
-  fprintf(report, "  double P=4 with marks at LLR 12: %.3f dB, at LLR 24: %.3f dB\n", threshold[9],
+  fprintf(report, "  double P=8 with marks at LLR 12: %.3f dB, at LLR 24: %.3f dB\n", threshold[9],
           threshold[10]);
   if (!isnan(threshold[0])) {
     cfec_activity_t *activity = &activity_point.activity;
     double engine_slots = (double)activity->intervals * CFEC_ISSUE_SLOTS * CFEC_BANKS *
                           (block_side / CFEC_TILES);
     double positions = (double)activity->intervals * block_side * block_side;
-    fprintf(report, "  at %.2f dB (threshold + 1 dB, P=4 quantized, %ld blocks):\n",
+    fprintf(report, "  at %.2f dB (threshold + 1 dB, P=8 quantized, %ld blocks):\n",
             activity_point.esn0_db, activity_point.blocks);
     fprintf(report, "    engine-slots with a nonzero decode: %.4f\n",
                 activity->nonzero / engine_slots);
