@@ -121,6 +121,7 @@ typedef struct testbench {
 } testbench_t;
 
 static testbench_t tb;
+static int searching; /* dry runs of the late case search */
 
 __attribute__((format(printf, 1, 2))) static void fail(const char *format, ...) {
   va_list arguments;
@@ -561,6 +562,10 @@ static void apply_write(void) {
     if (activity->late_retire_nonzero != late_before && tb.resets == 0) {
       tb.late_events++;
       tb.late_successor = tb.completed_number - 5;
+      if (tb.test_case == CASE_LATE && tb.late_events == 1 && !searching) {
+        printf("pair (%ld, %ld) made nonzero by a late crossing commit\n",
+               tb.late_successor - 1, tb.late_successor);
+      }
     }
   }
 }
@@ -568,6 +573,7 @@ static void apply_write(void) {
 /* A stream whose model run shows a retirement made nonzero by a late
    crossing commit, early enough that both blocks of the pair leave */
 static int find_late_seed(int n, int seed) {
+  searching = 1;
   for (int attempt = 0; attempt < LATE_SEEDS; attempt++) {
     int candidate = seed + attempt * 7919;
     if (setup(n, candidate, CASE_LATE) < 0) return -1;
@@ -580,8 +586,12 @@ static int find_late_seed(int n, int seed) {
     }
     int found = tb.late_events != 0;
     release();
-    if (found) return candidate;
+    if (found) {
+      searching = 0;
+      return candidate;
+    }
   }
+  searching = 0;
   return -1;
 }
 
