@@ -37,11 +37,14 @@ more:
   block comes no earlier than the last of the 16 issue slots of the interval.
   The shift follows in the next clock, and the issue slots are the first 16
   clocks after it.
+- Between blocks, in a clock without a write, a forced shift can come instead
+  under the same conditions. It leaves the filling slot empty, and no pair
+  that holds an empty slot is read.
 - A decode of bank b commits DECODE_DEPTH = 11 slots after its read, and the
   store and window apply it in the next issue slot, 12 slots after the read,
   into the slots and stores that its pair had at the read. Commits applied in
   slots 0 to 11 were therefore read in the previous interval. A bank commits
-  only when both blocks of its pair were held at the read.
+  only when both slots of its pair held a block at the read.
 - A decode flips at most two distinct positions of its entry, the entry of
   the tile it read. It adds the sum of their contributions to its own entry and
   sends the crossing updates of Arbitration rule 4. A bank 0 column-part
@@ -91,7 +94,8 @@ exceptions:
      - block n-6, until the clear
 
 A cleared store covers nothing, so it must read zero. Positions of slots that
-have not been filled since reset are covered by no store.
+have not been filled since reset, or that a forced shift passed over, are
+covered by no store.
 
 Bank 0 column-part flips read in the current interval change W0 bits that the
 retiring store covers, but their crossing updates are discarded. The checker
@@ -175,10 +179,6 @@ Not covered
   are outside the properties and are removed before the proof.
 - The touched flags, the read registers and the zero flags of the store are
   not checked.
-- The harness makes no forced shifts. A forced shift moves the roles as a
-  completing write does and writes nothing, so the stores see only a shift
-  without the last rows of a block, and simulation checks it with the same
-  invariant.
 - The harness replaces the scheduler and the arbiter, so their own mapping,
   the stale-drop rule and the budget are not part of this proof. Only their
   guarantee that no bit is flipped twice in one slot is assumed here, and

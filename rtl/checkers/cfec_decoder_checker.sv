@@ -24,7 +24,8 @@ module cfec_decoder_checker
     input logic                               advance,
     input logic                               drain_start,
     input slot_t                              drain_slot,
-    input logic                               drain_valid
+    input logic                               drain_valid,
+    input logic   [               3:0]        drain_row_group
 );
 
   // Every entry is recomputed each clock in the small builds. At full size one
@@ -46,7 +47,8 @@ module cfec_decoder_checker
   int last_flip_read[SLOTS][N][N];
   int slot_count;
   int check_entry;
-  int drain_groups;
+  int clock;
+  int fill_clock[WRITES_PER_BLOCK];  // fills of the draining slot since its drain started
   slot_t draining_slot;
   logic drain_seen;
 
@@ -75,7 +77,7 @@ module cfec_decoder_checker
       covered_newer = '0;
       slot_count = 0;
       check_entry = 0;
-      drain_groups = 0;
+      clock = 0;
       drain_seen = 1'b0;
       for (int slot = 0; slot < SLOTS; slot++) begin
         for (int row = 0; row < N; row++) begin
@@ -170,22 +172,31 @@ module cfec_decoder_checker
       end
 
       // DRAIN AHEAD OF FILL
-      if (fill_valid && drain_seen && fill_slot == draining_slot) begin
+      // The window takes a row write in the clock after it arrives and clears
+      // the row's flip states then, and the drain reads a row group's flip
+      // states in the clock before it shows the group. A fill of the draining
+      // slot is therefore in time when it arrives no earlier than two clocks
+      // before the drain shows its row group.
+      clock++;
+      if (drain_valid && drain_seen && fill_clock[drain_row_group] != NEVER) begin
         a_drain_ahead_of_fill :
-        assert (drain_groups > int'(fill_write_index))
+        assert (fill_clock[drain_row_group] >= clock - 2)
         else
           $error(
-              "fill of row group %0d into slot %0d before the drain read it",
-              fill_write_index,
-              fill_slot
+              "fill of row group %0d into slot %0d %0d clocks before the drain read it",
+              drain_row_group,
+              draining_slot,
+              clock - 2 - fill_clock[drain_row_group]
           );
       end
       if (drain_start) begin
         drain_seen = 1'b1;
         draining_slot = drain_slot;
-        drain_groups = 0;
-      end else if (drain_valid) begin
-        drain_groups++;
+        for (int group = 0; group < WRITES_PER_BLOCK; group++) fill_clock[group] = NEVER;
+      end
+      if (fill_valid && drain_seen && fill_slot == draining_slot
+          && fill_clock[fill_write_index] == NEVER) begin
+        fill_clock[fill_write_index] = clock;
       end
 
       // FILL AND CLEAR
@@ -235,5 +246,6 @@ bind cfec_decoder cfec_decoder_checker u_checker (
     .advance         (issue.advance),
     .drain_start     (window_control.drain_start),
     .drain_slot      (window_control.drain_slot),
-    .drain_valid     (drain.valid)
+    .drain_valid     (drain.valid),
+    .drain_row_group (drain.row_group)
 );
