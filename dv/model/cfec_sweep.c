@@ -13,7 +13,7 @@
 #define RELIABLE_LLR 16.0
 #define SKIPPED_BLOCKS 8
 #define MAX_POINTS 64
-#define MAX_CONFIGS 12
+#define MAX_CONFIGS 14
 
 /* RANDOM NUMBERS */
 typedef struct random_state {
@@ -254,20 +254,20 @@ static int fill_grid(sweep_point_t *list, int config, double start, double stop,
   return count;
 }
 
-/* Thresholds of P = 2, 4, 8 and unlimited, in that order */
+/* Thresholds of P = 2, 4, 8, 16 and unlimited, in that order */
 static void report_budget(FILE *report, const char *label, const double *threshold) {
-  static const int budgets[3] = {2, 4, 8};
-  double unlimited = threshold[3];
+  static const int budgets[4] = {2, 4, 8, 16};
+  double unlimited = threshold[4];
   int chosen = 0;
   fprintf(report, "  %s: unlimited %.3f dB", label, unlimited);
-  for (int i = 0; i < 3; i++) {
+  for (int i = 0; i < 4; i++) {
     fprintf(report, ", P=%d %+.3f dB", budgets[i], threshold[i] - unlimited);
     if (!chosen && threshold[i] - unlimited <= 0.05) chosen = budgets[i];
   }
   if (chosen) {
     fprintf(report, ", smallest P within 0.05 dB: %d\n", chosen);
   } else {
-    fprintf(report, ", no P up to 8 within 0.05 dB\n");
+    fprintf(report, ", no P up to 16 within 0.05 dB\n");
   }
 }
 
@@ -321,6 +321,8 @@ int main(int argc, char **argv) {
       (sweep_config_t){"double P=8 marks at LLR 12", 1, CFEC_COMMIT_BUDGET, 0, 12.0};
   configs[config_count++] =
       (sweep_config_t){"double P=8 marks at LLR 24", 1, CFEC_COMMIT_BUDGET, 0, 24.0};
+  configs[config_count++] = (sweep_config_t){"quantized P=16", 0, 16, 3, 0.0};
+  configs[config_count++] = (sweep_config_t){"quantized P=16 no marks", 0, 16, 0, 0.0};
 
   FILE *report = fopen(report_name, "w");
   if (!report) {
@@ -413,9 +415,10 @@ int main(int argc, char **argv) {
   fprintf(report, "Results\n");
   fprintf(report, "  target 2 loss, quantized minus double at P=8: %.3f dB (limit 0.25)\n",
           threshold[0] - threshold[1]);
-  double with_marks[4] = {threshold[2], threshold[3], threshold[0], threshold[4]};
+  double with_marks[5] = {threshold[2], threshold[3], threshold[0], threshold[11], threshold[4]};
+  double without_marks[5] = {threshold[5], threshold[6], threshold[7], threshold[12], threshold[8]};
   report_budget(report, "with marks (REL_THR 3)", with_marks);
-  report_budget(report, "without marks", threshold + 5);
+  report_budget(report, "without marks", without_marks);
   fprintf(report, "  double P=8 with marks at LLR 12: %.3f dB, at LLR 24: %.3f dB\n", threshold[9],
           threshold[10]);
   if (!isnan(threshold[0])) {
