@@ -164,9 +164,10 @@ one-step induction of the sampled values.
 
 The simulation drives the same harness with random inputs and with datapath
 resets in mid-traffic, each followed by a write in the first clock after it.
-Seed 1 gave 2,039 shifts, about 15,000 commits per bank, 16,620 late commits,
-2,988 discarded bank 0 crossing updates and 265 diagonal meetings, and the
-test fails if any of these cases does not occur.
+Seed 1 gave 1,911 shifts, about 14,300 commits per bank, 18,676 late commits,
+1,924 discarded bank 0 crossing updates and 231 diagonal meetings, and the
+test fails if any of these cases does not occur. The testbench makes no forced
+shifts, which only the proof covers.
 
 The solver matters here. yices gave no answer on a single entry in five
 minutes, and abc pdr kept adding clauses, because the invariant is a parity
@@ -410,6 +411,12 @@ of about 57 took several times longer, and the store runs then hit their
      - pass to depth 17
      - 177 s
 
+The store and scheduler proofs were run again on their own after the zero
+flag was registered and the flush was added, with the machine at a load of
+about 30. Stores 0 to 7 passed in 357 to 549 s a task, four at a time, and
+``sched_latency`` passed in 85 s. ``make formal`` as a whole has not been run
+since.
+
 Faults planted in copies
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -424,7 +431,16 @@ copy of the RTL under ``build/`` and running the same proof on it.
      - Result
    * - ``sched_latency``
      - the drain start also requires a zero retiring store
-     - fails, ``a_drain_latency_fixed`` at clock 125
+     - fails, ``a_drain_latency_fixed`` at clock 128
+   * - ``sched_latency``
+     - a forced shift is also taken at slot 14
+     - fails, ``a_forced_shift_rule`` at clock 18
+   * - ``sched_latency``
+     - the clock enable opens before slot 10 instead of slot 8
+     - fails, ``a_enable_leads_read`` at clock 59
+   * - ``sched_latency``
+     - the slot that a forced shift passes over is not start-marked
+     - fails, ``a_flag_before_gap`` at clock 145
    * - ``sched_latency``
      - retirement waits for the end of early end
      - passes, because early end cannot begin before the retirement slot, so

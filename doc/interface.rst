@@ -581,9 +581,9 @@ write of the next block.
 While the window flushes, the scheduler makes a forced shift in every clock in
 which no write arrives and slot 15 of the current interval is issued or has
 been issued. Like a completing write, a forced shift makes the next clock the
-shift clock, with slot 0 and the new roles. A forced shift takes no write. The filling slot that it passes over
-enters the window as W5, empty and start-marked, and the next slot becomes the
-filling slot. An empty slot is never filled, decoded, checked or drained, and
+shift clock, with slot 0 and the new roles. A forced shift takes no write. The
+filling slot that it passes over enters the window as W5, empty and
+start-marked, and the next slot becomes the filling slot. An empty slot is never filled, decoded, checked or drained, and
 every pair that holds one is never decoded. The block just before an empty
 slot is flagged by the last rule of Retirement, drain and flags, because its
 column pair was never checked.
