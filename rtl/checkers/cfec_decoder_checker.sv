@@ -44,6 +44,7 @@ module cfec_decoder_checker
   logic [SLOTS-1:0][N-1:0][N-1:0] window_bits;
   logic [STORES-1:0][N-1:0] covered_older;
   logic [STORES-1:0][N-1:0] covered_newer;
+  synd_t [STORES-1:0][N-1:0] discarded;  // bank 0 crossing updates the retiring store never took
   int last_flip_read[SLOTS][N][N];
   int slot_count;
   int check_entry;
@@ -67,7 +68,7 @@ module cfec_decoder_checker
         if (window_bits[store][entry][column]) value ^= POSITION_SYNDROMES[N+column];
       end
     end
-    return value;
+    return value ^ discarded[store][entry];
   endfunction
 
   always @(posedge clk) begin
@@ -75,6 +76,7 @@ module cfec_decoder_checker
     if (!rst_n) begin
       covered_older = '0;
       covered_newer = '0;
+      discarded = '0;
       slot_count = 0;
       check_entry = 0;
       clock = 0;
@@ -134,6 +136,14 @@ module cfec_decoder_checker
             );
           last_flip_read[flip_slot[port]][flip_row[port]][flip_column[port]] = read_slot;
           window_bits[flip_slot[port]][flip_row[port]][flip_column[port]] ^= 1'b1;
+
+          // A bank 0 column-part flip of W0 changes a row that the retiring
+          // store still covers until its clear, and its crossing update is
+          // discarded
+          if (port >= flip_port(0, FLIP_COLUMN_PART, 0) && port < flip_port(1, FLIP_ROW_PART, 0)
+              && covered_newer[flip_slot[port]][flip_row[port]]) begin
+            discarded[flip_slot[port]][flip_row[port]] ^= POSITION_SYNDROMES[N+flip_column[port]];
+          end
         end
       end
       if (advance) slot_count++;
@@ -203,6 +213,7 @@ module cfec_decoder_checker
       if (clear) begin
         covered_older[clear_store] = '0;
         covered_newer[clear_store] = '0;
+        discarded[clear_store] = '0;
       end
       if (fill_valid) begin
         for (int offset = 0; offset < ROWS_PER_WRITE; offset++) begin
