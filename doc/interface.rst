@@ -1020,7 +1020,7 @@ Where requests meet
    * - several updates of one syndrome entry (own, crossing, fill)
      - all land, by XOR
    * - two flips of one bit
-     - cannot happen, see Arbitration rule 3
+     - cannot happen, see Arbitration rule 4
    * - fill of a slot and a flip of that slot
      - cannot happen, a slot is filled only after its drain has read it
    * - CTRL.RESYNC and an automatic resynchronization
