@@ -142,7 +142,8 @@ module cfec_decoder_checker
           // discarded
           if (port >= flip_port(0, FLIP_COLUMN_PART, 0) && port < flip_port(1, FLIP_ROW_PART, 0)
               && covered_newer[flip_slot[port]][flip_row[port]]) begin
-            discarded[flip_slot[port]][flip_row[port]] ^= POSITION_SYNDROMES[N+flip_column[port]];
+            discarded[flip_slot[port]][flip_row[port]] ^=
+                POSITION_SYNDROMES[N+int'(flip_column[port])];
           end
         end
       end
