@@ -24,7 +24,8 @@ module cfec_decoder_checker
     input logic                               advance,
     input logic                               drain_start,
     input slot_t                              drain_slot,
-    input logic                               drain_valid
+    input logic                               drain_valid,
+    input logic   [               3:0]        drain_row_group
 );
 
   // Every entry is recomputed each clock in the small builds. At full size one
@@ -43,10 +44,12 @@ module cfec_decoder_checker
   logic [SLOTS-1:0][N-1:0][N-1:0] window_bits;
   logic [STORES-1:0][N-1:0] covered_older;
   logic [STORES-1:0][N-1:0] covered_newer;
+  synd_t [STORES-1:0][N-1:0] discarded;  // bank 0 crossing updates the retiring store never took
   int last_flip_read[SLOTS][N][N];
   int slot_count;
   int check_entry;
-  int drain_groups;
+  int clock;
+  int fill_clock[WRITES_PER_BLOCK];  // fills of the draining slot since its drain started
   slot_t draining_slot;
   logic drain_seen;
 
@@ -65,7 +68,7 @@ module cfec_decoder_checker
         if (window_bits[store][entry][column]) value ^= POSITION_SYNDROMES[N+column];
       end
     end
-    return value;
+    return value ^ discarded[store][entry];
   endfunction
 
   always @(posedge clk) begin
@@ -73,9 +76,10 @@ module cfec_decoder_checker
     if (!rst_n) begin
       covered_older = '0;
       covered_newer = '0;
+      discarded = '0;
       slot_count = 0;
       check_entry = 0;
-      drain_groups = 0;
+      clock = 0;
       drain_seen = 1'b0;
       for (int slot = 0; slot < SLOTS; slot++) begin
         for (int row = 0; row < N; row++) begin
@@ -132,6 +136,15 @@ module cfec_decoder_checker
             );
           last_flip_read[flip_slot[port]][flip_row[port]][flip_column[port]] = read_slot;
           window_bits[flip_slot[port]][flip_row[port]][flip_column[port]] ^= 1'b1;
+
+          // A bank 0 column-part flip of W0 changes a row that the retiring
+          // store still covers until its clear, and its crossing update is
+          // discarded
+          if (port >= flip_port(0, FLIP_COLUMN_PART, 0) && port < flip_port(1, FLIP_ROW_PART, 0)
+              && covered_newer[flip_slot[port]][flip_row[port]]) begin
+            discarded[flip_slot[port]][flip_row[port]] ^=
+                POSITION_SYNDROMES[N+int'(flip_column[port])];
+          end
         end
       end
       if (advance) slot_count++;
@@ -170,28 +183,38 @@ module cfec_decoder_checker
       end
 
       // DRAIN AHEAD OF FILL
-      if (fill_valid && drain_seen && fill_slot == draining_slot) begin
+      // The window takes a row write in the clock after it arrives and clears
+      // the row's flip states then, and the drain reads a row group's flip
+      // states in the clock before it shows the group. A fill of the draining
+      // slot is therefore in time when it arrives no earlier than two clocks
+      // before the drain shows its row group.
+      clock++;
+      if (drain_valid && drain_seen && fill_clock[drain_row_group] != NEVER) begin
         a_drain_ahead_of_fill :
-        assert (drain_groups > int'(fill_write_index))
+        assert (fill_clock[drain_row_group] >= clock - 2)
         else
           $error(
-              "fill of row group %0d into slot %0d before the drain read it",
-              fill_write_index,
-              fill_slot
+              "fill of row group %0d into slot %0d %0d clocks before the drain read it",
+              drain_row_group,
+              draining_slot,
+              clock - 2 - fill_clock[drain_row_group]
           );
       end
       if (drain_start) begin
         drain_seen = 1'b1;
         draining_slot = drain_slot;
-        drain_groups = 0;
-      end else if (drain_valid) begin
-        drain_groups++;
+        for (int group = 0; group < WRITES_PER_BLOCK; group++) fill_clock[group] = NEVER;
+      end
+      if (fill_valid && drain_seen && fill_slot == draining_slot
+          && fill_clock[fill_write_index] == NEVER) begin
+        fill_clock[fill_write_index] = clock;
       end
 
       // FILL AND CLEAR
       if (clear) begin
         covered_older[clear_store] = '0;
         covered_newer[clear_store] = '0;
+        discarded[clear_store] = '0;
       end
       if (fill_valid) begin
         for (int offset = 0; offset < ROWS_PER_WRITE; offset++) begin
@@ -235,5 +258,6 @@ bind cfec_decoder cfec_decoder_checker u_checker (
     .advance         (issue.advance),
     .drain_start     (window_control.drain_start),
     .drain_slot      (window_control.drain_slot),
-    .drain_valid     (drain.valid)
+    .drain_valid     (drain.valid),
+    .drain_row_group (drain.row_group)
 );
