@@ -7,7 +7,7 @@ module cfec_cover_commit_arbiter
     input logic               clk,
     input logic               rst_n,
     input logic               advance,
-    input logic               budget_far_shift,  // a shift two slots before the budget read
+    input logic               budget_far_shift,   // a shift two slots before the budget read
     input logic               select_near_shift,
     input logic [DECODES-1:0] valid,              // budget stage
     input logic [DECODES-1:0] early_stale,

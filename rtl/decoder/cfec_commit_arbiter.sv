@@ -92,10 +92,10 @@ module cfec_commit_arbiter
   context_t select_context;
 
   assign candidate_reads = reads[READ_STAGES-1];
-  assign check_context   = contexts[CONTEXT_STAGES-3];
+  assign check_context = contexts[CONTEXT_STAGES-3];
   assign budget_tile = contexts[CONTEXT_STAGES-2].tile;
   assign budget_slot_index = contexts[CONTEXT_STAGES-2].slot_index;
-  assign select_context  = contexts[CONTEXT_STAGES-1];
+  assign select_context = contexts[CONTEXT_STAGES-1];
 
   // A shift lies between reads one or two slots apart
   logic check_far_shift;  // check stage and select stage
@@ -268,7 +268,7 @@ module cfec_commit_arbiter
   flat_matrix_t [BANKS-1:0] far_column_hits;
 
   assign commit.lookup_parity = check_context.slot_index[3];
-  assign commit.lookup_tile = check_context.tile;
+  assign commit.lookup_tile   = check_context.tile;
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
       commit.lookup_store[bank] = store_t'(int'(check_context.base) + bank);

@@ -58,7 +58,7 @@ module cfec_flip_order_tb;
 
   task automatic draw_inputs();
     start_block = slot_t'($urandom);
-    start_slot = 4'($urandom);
+    start_slot  = 4'($urandom);
     for (int bank = 0; bank < BANKS; bank++) begin
       bank_read[bank] = $urandom_range(99) < 85;
       for (int lane = 0; lane < ENGINE_LANES; lane++) begin
@@ -86,12 +86,15 @@ module cfec_flip_order_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       flips <= flips + $countones(flip_valid);
-      early_drops <= early_drops
-          + $countones(u_dut.u_arbiter.budget_valid & u_dut.u_arbiter.budget_early_stale);
-      late_drops <= late_drops
-          + $countones(u_dut.u_arbiter.select_admitted & u_dut.u_arbiter.late_stale);
-      same_slot_drops <= same_slot_drops
-          + $countones(u_dut.u_arbiter.left & ~u_dut.u_arbiter.granted);
+      early_drops <= early_drops + $countones(
+          u_dut.u_arbiter.budget_valid & u_dut.u_arbiter.budget_early_stale
+      );
+      late_drops <= late_drops + $countones(
+          u_dut.u_arbiter.select_admitted & u_dut.u_arbiter.late_stale
+      );
+      same_slot_drops <= same_slot_drops + $countones(
+          u_dut.u_arbiter.left & ~u_dut.u_arbiter.granted
+      );
     end
   end
 
