@@ -230,7 +230,8 @@ Only a decode of one of the two codewords of a bit can flip it: entry r of
 store s (its row codeword) or entry c of store s+1 (its column codeword) for
 bit W[r][c] of slot s. Every commit that flips the bit also updates both
 codewords, except the discarded bank 0 crossing update into W0's row
-codeword, whose store is no longer read by any bank. So while the window of a
+codeword. That store is the retiring store, and no decode of it is still in
+flight. So while the window of a
 watched flip is open, every decode of either codeword that was read in or
 before the slot in which the flip landed must carry the mark that drops it.
 ``a_stale_marks`` states this stage by stage for a read k slots old, where
@@ -266,11 +267,12 @@ which comes 16 slots after the read it serves. The read 8 slots later by the
 next iteration clears the other flag, so it needs no special case here.
 
 ``a_contexts_follow_slots`` ties the store and slot that each stage carries
-to the issue slots, and ``a_stage_decodes_agree`` requires every decode in
-the stages to have two distinct flips and the budget stage's registered
-needs to count its own flips. Without them the induction starts from states
-that no run reaches, where a port takes two flips or a stage names a store
-that no bank reads at that slot.
+to the issue slots. ``a_stage_decodes_agree`` requires every decode in the
+stages to have two distinct flips, the needs registered for the budget stage
+to count its own flips, and the port offsets registered for the select stage
+to count the admitted flips of the lanes below. Without them the induction
+starts from states that no run reaches, where a port takes two flips or a
+stage names a store that no bank reads at that slot.
 
 .. list-table::
    :header-rows: 1
@@ -289,7 +291,7 @@ that no bank reads at that slot.
        issue slots
    * - ``a_stage_decodes_agree`` (harness)
      - the decodes in the stages keep the engine assumption, and the budget
-       needs match them
+       needs and port offsets match them
 
 The proof is a k-induction of depth 3 with smtbmc and bitwuzla. Every
 arbiter register that the harness assertions leave free is computed from
@@ -510,12 +512,12 @@ copy of the RTL under ``build/`` and running the same proof on it.
      - induction fails on ``a_beat_kept``. A counterexample needs 127 writes
        and was not run to that depth.
    * - ``flip_order``
-     - the drop by the commit one slot earlier is removed
-     - fails, ``a_no_overlapping_flips``
+     - the late stale drop by the commit landing at t+10 is removed
+     - induction fails on ``a_stale_marks`` and ``a_no_overlapping_flips``,
+       and ``flip_order_n16`` fails ``a_stale_marks`` at 3.6 µs
    * - ``flip_order``
      - a touched flag keeps only the update of the last clock
-     - not finished, stopped after 14 minutes at depth 16 on the loaded
-       machine
+     - induction fails on ``a_stale_marks``, FAULTB
 
 Not covered by the new proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
