@@ -517,7 +517,8 @@ copy of the RTL under ``build/`` and running the same proof on it.
        and ``flip_order_n16`` fails ``a_stale_marks`` at 3.6 µs
    * - ``flip_order``
      - a touched flag keeps only the update of the last clock
-     - induction fails on ``a_stale_marks``, FAULTB
+     - induction fails on ``a_stale_marks``, and ``flip_order_n16`` fails
+       ``a_stale_marks`` at 94 ns
 
 Not covered by the new proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
