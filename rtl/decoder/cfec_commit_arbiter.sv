@@ -517,9 +517,14 @@ module cfec_commit_arbiter
   end
 
   // COMMIT PORTS
-  lane_mask_t applying;
+  // The ports are decoded from the commit register alone, and the issue slot
+  // gates only their valid bits, so that the advance input stays off the
+  // port decode and the flip count.
+  logic [FLIP_PORTS-1:0] pending_flips;
+  logic [FLIP_PORTS-1:0] pending_crosses;
 
-  assign applying = issue.advance ? committed : '0;
+  assign flips.valid = issue.advance ? pending_flips : '0;
+  assign commit.cross_valid = issue.advance ? pending_crosses : '0;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_port_bank
     logic [ENGINE_LANES-1:0][1:0] flip_valid;
@@ -551,16 +556,16 @@ module cfec_commit_arbiter
           .BANK(bank),
           .PART(part)
       ) u_ports (
-          .applying      (applying[bank]),
+          .applying      (committed[bank]),
           .flip_valid    (flip_valid),
           .flip_row_part (flip_row_part),
           .flip_offset   (flip_offset),
           .first_port    (first_port),
           .tile          (commit_tile),
-          .port_valid    (flips.valid[FIRST+:COMMIT_BUDGET]),
+          .port_valid    (pending_flips[FIRST+:COMMIT_BUDGET]),
           .port_row      (flips.row[FIRST+:COMMIT_BUDGET]),
           .port_column   (flips.column[FIRST+:COMMIT_BUDGET]),
-          .cross_valid   (commit.cross_valid[FIRST+:COMMIT_BUDGET]),
+          .cross_valid   (pending_crosses[FIRST+:COMMIT_BUDGET]),
           .cross_entry   (commit.cross_entry[FIRST+:COMMIT_BUDGET]),
           .cross_syndrome(commit.cross_syndrome[FIRST+:COMMIT_BUDGET])
       );
@@ -586,9 +591,9 @@ module cfec_commit_arbiter
   end
 
   assign commit.own_tile  = commit_tile;
-  assign commit.own_valid = applying;
+  assign commit.own_valid = issue.advance ? committed : '0;
   assign commit.w0_slot   = slot_t'(int'(commit_base) + SLOTS - 1);
-  assign commit.w0_flip   = |(applying[0] & w0_lanes);
+  assign commit.w0_flip   = issue.advance && |(committed[0] & w0_lanes);
 
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
@@ -613,7 +618,7 @@ module cfec_commit_arbiter
   cfec_arbiter_popcount #(
       .COUNT(FLIP_PORTS)
   ) u_flip_count (
-      .bits (flips.valid),
+      .bits (pending_flips),
       .total(flip_count)
   );
 
@@ -623,7 +628,7 @@ module cfec_commit_arbiter
       flip_writes <= '0;
     end else begin
       engine_decodes <= issue.advance ? arriving_count : '0;
-      flip_writes <= flip_count;
+      flip_writes <= issue.advance ? flip_count : '0;
     end
   end
 
