@@ -462,8 +462,8 @@ of about 57 took several times longer, and the store runs then hit their
      - smtbmc bitwuzla
      - 3, induction
      - pass, unbounded
-     - 513 s, 134 s of processor time (run alone beside other jobs at a
-       load of about 18)
+     - 241 s, 162 s of processor time (run alone beside other jobs at a
+       load of about 9)
 
 The store and scheduler proofs were run again on their own after the zero
 flag was registered and the flush was added, with the machine at a load of
