@@ -37,10 +37,14 @@ more:
   block comes no earlier than the last of the 16 issue slots of the interval.
   The shift follows in the next clock, and the issue slots are the first 16
   clocks after it.
-- A decode of bank b commits DECODE_DEPTH = 10 slots after its read, into the
-  slots and stores that its pair had at the read. Commits in slots 0 to 9 were
-  therefore read in the previous interval. A bank commits only when both blocks
-  of its pair were held at the read.
+- Between blocks, in a clock without a write, a forced shift can come instead
+  under the same conditions. It leaves the filling slot empty, and no pair
+  that holds an empty slot is read.
+- A decode of bank b commits DECODE_DEPTH = 11 slots after its read, and the
+  store and window apply it in the next issue slot, 12 slots after the read,
+  into the slots and stores that its pair had at the read. Commits applied in
+  slots 0 to 11 were therefore read in the previous interval. A bank commits
+  only when both slots of its pair held a block at the read.
 - A decode flips at most two distinct positions of its entry, the entry of
   the tile it read. It adds the sum of their contributions to its own entry and
   sends the crossing updates of Arbitration rule 4. A bank 0 column-part
@@ -48,9 +52,9 @@ more:
   store.
 - No bit is flipped twice in one clock. Bank b and bank b+1 can only meet on
   the diagonal bit of W(b+1), and there the bank b+1 flip is dropped.
-- The retiring store is cleared once, at slot 10 or later, and before the next
-  shift.
-- The drain of the leaving block starts at slot 10 or later, and a row of a
+- The retiring store is cleared once, at RETIRE_SLOT = 13 or later, and
+  before the next shift.
+- The drain of the leaving block starts at slot 13 or later, and a row of a
   slot is written only after the drain has read it.
 - ``rst_n`` can fall in any clock.
 
@@ -90,13 +94,14 @@ exceptions:
      - block n-6, until the clear
 
 A cleared store covers nothing, so it must read zero. Positions of slots that
-have not been filled since reset are covered by no store.
+have not been filled since reset, or that a forced shift passed over, are
+covered by no store.
 
 Bank 0 column-part flips read in the current interval change W0 bits that the
 retiring store covers, but their crossing updates are discarded. The checker
 keeps those discarded contributions per entry, and the retiring store must
 equal its recomputed syndrome XOR them. Late bank 0 column-part flips (slots 0
-to 9) would have gone to the column accumulator, whose newer half is not
+to 11) would have gone to the column accumulator, whose newer half is not
 covered, so they need no such record.
 
 Properties
@@ -113,7 +118,7 @@ so the same text runs in the proof and in Verilator.
    * - ``a_store_matches_window`` (64)
      - store s, entry e equals the recomputed syndrome, for every s and e
    * - ``a_clear_after_late_commits``
-     - the harness has cleared the retiring store only at slot 10 or later
+     - the harness has cleared the retiring store only at slot 13 or later
    * - ``a_stage_follows_fill``
      - the window's write stage holds the row the harness wrote last
 
@@ -159,9 +164,10 @@ one-step induction of the sampled values.
 
 The simulation drives the same harness with random inputs and with datapath
 resets in mid-traffic, each followed by a write in the first clock after it.
-Seed 1 gave 2,039 shifts, about 15,000 commits per bank, 16,620 late commits,
-2,988 discarded bank 0 crossing updates and 265 diagonal meetings, and the
-test fails if any of these cases does not occur.
+Seed 1 gave 1,911 shifts, about 14,300 commits per bank, 18,676 late commits,
+1,924 discarded bank 0 crossing updates and 231 diagonal meetings, and the
+test fails if any of these cases does not occur. The testbench makes no forced
+shifts, which only the proof covers.
 
 The solver matters here. yices gave no answer on a single entry in five
 minutes, and abc pdr kept adding clauses, because the invariant is a parity
@@ -186,10 +192,10 @@ No bit flipped twice
 
 We prove, at N = 16, that the commit arbiter never flips one window position
 twice through decodes whose read-to-commit windows overlap, and never flips
-one position from two ports in one clock. The real arbiter and the real
-syndrome store are in the proof, because the stale-drop rule reads the
-store's touched flags. The window is left out. It applies the flip ports one
-for one, so the property is stated on the ports.
+one position from two ports in one clock. The proof is unbounded. The real
+arbiter and the real syndrome store are in the proof, because the early stale
+drop reads the store's touched flags. The window is left out. It applies the
+flip ports one for one, so the property is stated on the ports.
 
 At N = 8 the arbiter has one lane per bank and does not elaborate, so N = 16
 (two lanes per bank, GF(2^5) with no braid code) is the smallest size. The
@@ -199,17 +205,74 @@ The harness (``formal/cfec_arbiter_harness.sv``) gives every bank free
 candidates in every slot: valid, syndrome, and two flips with free positions.
 Two assumptions stand for the engines: a position lies in the codeword
 (below 2N), and the two flips of one decode differ. Bank reads are free in
-every slot, which covers gating, early end and pairs that are not held.
-Intervals follow each other without idle clocks, and ``rst_n`` starts the
-roles and the slot index anywhere. Idle clocks move neither the pipeline nor a
-touched flag, so they add no behaviour. Fills and clears change syndromes
-only, so they are tied off.
+every slot, which covers gating, early end, flushes and pairs that are not
+held. Intervals follow each other without idle clocks, and ``rst_n`` starts
+the roles and the slot index anywhere and can fall in any clock. Idle clocks
+move neither the pipeline, nor a touched flag, nor a commit, so they add no
+behaviour. Fills and clears change syndromes only, so they are tied off.
 
 The checker (``cfec_flip_order_checker``) is bound into the arbiter. It
 watches one position, spelled by free bits or taken from a flipped port that
 free bits pick. A flip of the watched position opens a window of
-DECODE_DEPTH + 1 = 11 slots, and another flip of it inside the window means
-that the second decode was read before the first one committed.
+DECODE_DEPTH + 1 = 12 slots, and another flip of it inside the window means
+that the second decode was read before the first one committed. The free
+bits are the syndrome of bank 0 lane 0, which is free in the proof and varies
+with the data in simulation.
+
+Invariants
+~~~~~~~~~~
+
+The two port properties are not inductive on their own, because the state
+that keeps a stale decode from committing is spread over the store and four
+arbiter stages. Three harness assertions strengthen them.
+
+Only a decode of one of the two codewords of a bit can flip it: entry r of
+store s (its row codeword) or entry c of store s+1 (its column codeword) for
+bit W[r][c] of slot s. Every commit that flips the bit also updates both
+codewords, except the discarded bank 0 crossing update into W0's row
+codeword. That store is the retiring store, and no decode of it is still in
+flight. So while the window of a
+watched flip is open, every decode of either codeword that was read in or
+before the slot in which the flip landed must carry the mark that drops it.
+``a_stale_marks`` states this stage by stage for a read k slots old, where
+the flip is a slots old:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - k
+     - Decodes with k > a must have
+   * - issued, in the engines
+     - 1 to 8
+     - the touched flag of the read's parity set in the store
+   * - check
+     - 9
+     - the same touched flag, which the lookup reads
+   * - budget
+     - 10
+     - the early stale flag, if valid
+   * - select
+     - 11
+     - the late stale flag of slot t+9, if admitted
+   * - commit
+     - 12
+     - no grant
+
+A flip that lands at slot t+10 is applied while the decode is in the select
+stage, and a flip at slot t+9 while it is in the budget stage. The arbiter
+works both out from its commit register in that clock, so they are not
+marks. A touched flag is cleared only by a read of its own parity and tile,
+which comes 16 slots after the read it serves. The read 8 slots later by the
+next iteration clears the other flag, so it needs no special case here.
+
+``a_contexts_follow_slots`` ties the store and slot that each stage carries
+to the issue slots. ``a_stage_decodes_agree`` requires every decode in the
+stages to have two distinct flips, the needs registered for the budget stage
+to count its own flips, and the port offsets registered for the select stage
+to count the admitted flips of the lanes below. Without them the induction
+starts from states that no run reaches, where a port takes two flips or a
+stage names a store that no bank reads at that slot.
 
 .. list-table::
    :header-rows: 1
@@ -217,67 +280,92 @@ that the second decode was read before the first one committed.
    * - Property
      - Meaning
    * - ``a_no_overlapping_flips``
-     - the watched position is not flipped again within 11 slots of its last
+     - the watched position is not flipped again within 12 slots of its last
        flip
    * - ``a_one_flip_per_bit``
      - at most one port flips the watched position in a clock
+   * - ``a_stale_marks`` (harness)
+     - the marks of the table above
    * - ``a_contexts_follow_slots`` (harness)
      - the store and slot that the arbiter carries with each read follow the
        issue slots
+   * - ``a_stage_decodes_agree`` (harness)
+     - the decodes in the stages keep the engine assumption, and the budget
+       needs and port offsets match them
 
-The free bits are the syndrome of bank 0 lane 0, which is free in the proof
-and varies with the data in simulation. The checker runs in every decoder and
-top-level test.
+The proof is a k-induction of depth 3 with smtbmc and bitwuzla. Every
+arbiter register that the harness assertions leave free is computed from
+constrained registers within the two slots before, so depth 3 closes. With
+yices the same induction gave no answer in 17 minutes on the loaded machine.
+A bounded proof was also tried, from ``rst_n`` with two slots of older reads
+before the first of the two decodes, which needs depth 28 to cover reads up
+to 11 slots apart. Its steps doubled in time from depth 14 on, so it was
+dropped.
 
-This proof is bounded. A k-induction of depth 14 gave no answer in six
-minutes. Without the third property it fails on reads that no schedule makes
-(a bank 0 column-part flip whose carried store sends the discarded crossing
-update onto a pair that is still decoded), and with it the solver did not
-finish. The bounded run starts from ``rst_n`` with the slot index and the roles
-free, and reads begin in the first clock after it. A decode read in that clock
-flips in clock 12, and the assertions sample one clock late, so a depth of
-14 + d covers every pair of decodes read up to d slots apart. We run depth 17
-(d up to 3), which takes each path of the stale-drop rule:
-
-- d = 0, two decodes of one slot, which the same-slot rule and the port
-  order must keep apart;
-- d = 1, the commit of the slot before, which the arbiter works out from its
-  own commit register;
-- d = 2, an update that lands at the edge of the check, seen through the
-  store's update hit;
-- d = 3, an update recorded in a touched flag.
-
-Reads 4 to 10 slots apart take the touched-flag path with more slots in
-between. The one case that differs is a read 8 slots later of the same entry
-by the next iteration, which clears the touched flag of the other parity. The
-proof does not reach it, and simulation checks it with the same assertion.
-Other decodes can only drop the two that flip a position, never admit them,
-so a longer history before the first read adds no way to fail.
+The two port properties are clocked assertions in the bound checker and run
+in every decoder and top-level test. The harness assertions read registers of
+the store and the arbiter together, so they stay in the harness. The
+testbench ``flip_order_n16`` runs the harness in Verilator with random
+inputs that keep the engine assumptions, flip offsets drawn mostly from the
+tiles of the next two reads, and resets in mid-traffic, so every property of
+the proof also runs in simulation. Seed 1 gives 40,000 clocks, 8 resets,
+148,443 flips, 88,634 early stale drops, 17,436 late stale drops and 9,318
+same-slot drops, and the test fails if a drop rule or a reset does not
+occur.
 
 Fixed latency
 -------------
 
 We prove that the scheduler starts the drain of the leaving block exactly
-DECODE_DEPTH + 2 = 12 clocks after the write that completes a block, whatever
-the zero flags, bank gating, early end and block flags do. The leaving block
-is the one filled six blocks before the completed one, and its drain starts
-only if it was ever filled since ``rst_n``. The drain never starts at any
-other time.
+RETIRE_SLOT + 2 = 15 clocks after each shift decision, whatever the zero
+flags, bank gating, early end and block flags do. A shift decision is the
+write that completes a block or, while the window flushes, a forced shift.
+The leaving block is the one in the slot two ahead of the filling slot, and
+its drain starts only if that slot holds a block, so a slot that a forced
+shift passed over never drains. The drain never starts at any other time.
 
 The harness (``formal/cfec_sched_harness.sv``) builds the scheduler at
 N = 32 on its own. Fill writes come at any rate, with their write index
 counting in order from ``rst_n``, so a block always takes 16 writes. The
-zero flags of the eight stores, ``GATE_EN``, the bank 0 W0 flips, the
-erasure, frame-start and discontinuity marks, the drain's first row group and
-``rst_n`` are free in every clock. The harness has no assumptions.
+flush strobe is free in every clock between blocks without a write, which is
+when the interleaver may send it. The zero flags of the eight stores,
+``GATE_EN``, the bank 0 W0 flips, the erasure, frame-start and discontinuity
+marks, the drain's first row group and ``rst_n`` are free in every clock. The
+harness has no assumptions.
 
-The checker (``cfec_sched_checker``) is bound into the scheduler. It counts
-completed blocks from ``rst_n``, keeps which slots have been filled and
-counts down from each completing write. One assertion,
-``a_drain_latency_fixed``, requires ``drain_start`` to be high exactly when
-the count reaches its end for a filled leaving block, with the drain slot of
-that block. The proof is unbounded, by abc pdr. The checker also runs in
-every decoder and top-level test.
+The checker (``cfec_sched_checker``) is bound into the scheduler. It keeps its
+own model of the flush and of the clocks since the last shift decision, keeps
+which slots hold a block and counts down from each shift decision.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``a_drain_latency_fixed``
+     - ``drain_start`` is high exactly when the count ends for a leaving slot
+       that holds a block, with the drain slot of that block
+   * - ``a_forced_shift_rule``
+     - the scheduler makes a forced shift exactly in the clocks that the
+       Flush section gives
+   * - ``a_forced_shift_without_write``
+     - a forced shift never comes with a write or inside a block
+   * - ``a_interval_slots``, ``a_slots_consecutive``
+     - every interval has its 16 issue slots in the 16 clocks from its shift
+       clock, and no block completes before its slot 15
+   * - ``a_flag_before_gap``
+     - a block whose successor slot is start-marked or empty leaves flagged
+   * - ``a_enable_leads_read``
+     - every bank that reads has its registered clock enable open in that
+       clock
+   * - ``a_flush_between_blocks``
+     - the flush strobe comes in a clock without a write and between blocks,
+       which the harness gives by construction
+
+The proof is unbounded, by abc pdr. The checker also runs in every decoder
+and top-level test. The engine bank checker adds, in simulation, that every
+read and every decode in flight moves on in each issue slot, so a clock gate
+closed too early shows up as a lost decode.
 
 Output order and frames
 -----------------------
@@ -380,10 +468,17 @@ these.
      - 9 s
    * - ``flip_order``
      - N = 16
-     - smtbmc yices
-     - 17, bounded
-     - pass to depth 17
-     - 177 s
+     - smtbmc bitwuzla
+     - 3, induction
+     - pass, unbounded
+     - 241 s, 162 s of processor time (run alone beside other jobs at a
+       load of about 9)
+
+The store and scheduler proofs were run again on their own after the zero
+flag was registered and the flush was added, with the machine at a load of
+about 30. Stores 0 to 7 passed in 357 to 549 s a task, four at a time, and
+``sched_latency`` passed in 85 s. ``make formal`` as a whole has not been run
+since.
 
 Faults planted in copies
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -399,11 +494,20 @@ copy of the RTL under ``build/`` and running the same proof on it.
      - Result
    * - ``sched_latency``
      - the drain start also requires a zero retiring store
-     - fails, ``a_drain_latency_fixed`` at clock 125
+     - fails, ``a_drain_latency_fixed`` at clock 128
+   * - ``sched_latency``
+     - a forced shift is also taken at slot 14
+     - fails, ``a_forced_shift_rule`` at clock 18
+   * - ``sched_latency``
+     - the clock enable opens before slot 10 instead of slot 8
+     - fails, ``a_enable_leads_read`` at clock 59
+   * - ``sched_latency``
+     - the slot that a forced shift passes over is not start-marked
+     - fails, ``a_flag_before_gap`` at clock 145
    * - ``sched_latency``
      - retirement waits for the end of early end
-     - passes, because early end cannot begin before slot 11, so the fault
-       changes nothing
+     - passes, because early end cannot begin before the retirement slot, so
+       the fault changes nothing
    * - ``output_order``
      - ``rst_n`` owes a closing beat even with no frame open
      - fails, ``a_frame_one_last`` at clock 3
@@ -417,24 +521,25 @@ copy of the RTL under ``build/`` and running the same proof on it.
      - induction fails on ``a_beat_kept``. A counterexample needs 127 writes
        and was not run to that depth.
    * - ``flip_order``
-     - the drop by the commit one slot earlier is removed
-     - fails, ``a_no_overlapping_flips``
+     - the late stale drop by the commit landing at t+10 is removed
+     - induction fails on ``a_stale_marks`` and ``a_no_overlapping_flips``,
+       and ``flip_order_n16`` fails ``a_stale_marks`` at 3.6 µs
    * - ``flip_order``
      - a touched flag keeps only the update of the last clock
-     - not finished, stopped after 14 minutes at depth 16 on the loaded
-       machine
+     - induction fails on ``a_stale_marks``, and ``flip_order_n16`` fails
+       ``a_stale_marks`` at 94 ns
 
 Not covered by the new proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The flip order is bounded at d = 3 slots, as described above.
 - The flip order proof leaves out the window, the engines and the scheduler.
   Free bank reads and free candidates stand for them.
 - The output stage proof does not check ``tkeep`` or the drop counts, and it
   does not show that an owed closing beat is ever sent while ``tready`` stays
   low, which no bound can.
-- The scheduler proof checks the drain start and slot, not the block flags or
-  the descriptor.
+- The scheduler proof checks the drain start and slot and the flag of a block
+  before a start-marked or empty slot, not the other flag rules or the
+  descriptor.
 - Each proof is at one small size. The larger builds use the same RTL and run
   the same checkers in simulation.
 

@@ -150,6 +150,19 @@ module cfec_arbiter_harness
 
   // After rst_n every stage holds its reset value until the first read
   // reaches it
+  localparam int READ_STAGES = CONTEXT_STAGES - 3;
+
+  // Tile and store of pair 0 of the read that many slots ago
+  function automatic logic [2:0] contexts_tile(int age);
+    return slot_index[2:0] - 3'(age + 1);
+  endfunction
+
+  function automatic store_t contexts_base(int age);
+    slot_t read_block;
+    read_block = fill_block - slot_t'(int'(slot_index) < age + 1);
+    return store_t'(read_block + slot_t'(SLOTS - BANKS));
+  endfunction
+
   always_comb begin
     contexts_follow = 1'b1;
     for (int stage = 0; stage < CONTEXT_STAGES; stage++) begin
@@ -165,16 +178,23 @@ module cfec_arbiter_harness
         end
       end else begin
         if (u_arbiter.contexts[stage] != '0
-            || (stage < CONTEXT_STAGES - 2 && u_arbiter.reads[stage] != '0)) begin
+            || (stage < READ_STAGES && u_arbiter.reads[stage] != '0)) begin
           contexts_follow = 1'b0;
         end
       end
     end
+    if (int'(advances) > CONTEXT_STAGES
+        && (u_arbiter.commit_tile != contexts_tile(CONTEXT_STAGES)
+        || u_arbiter.commit_base != contexts_base(CONTEXT_STAGES))) begin
+      contexts_follow = 1'b0;
+    end
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int lane = 0; lane < ENGINE_LANES; lane++) begin
-        if ((int'(advances) <= CONTEXT_STAGES - 2 && u_arbiter.checking[bank][lane].valid)
-            || (int'(advances) <= CONTEXT_STAGES - 1 && u_arbiter.selecting[bank][lane].valid)
-            || (int'(advances) <= CONTEXT_STAGES && u_arbiter.committed[bank][lane])) begin
+        if ((int'(advances) <= READ_STAGES && u_arbiter.checking[bank][lane].valid)
+            || (int'(advances) <= READ_STAGES + 1 && u_arbiter.budgeting[bank][lane].valid)
+            || (int'(advances) <= READ_STAGES + 2 && u_arbiter.selecting[bank][lane].valid)
+            || (int'(advances) <= READ_STAGES + 2 && u_arbiter.select_admitted[bank][lane])
+            || (int'(advances) <= READ_STAGES + 3 && u_arbiter.committed[bank][lane])) begin
           contexts_follow = 1'b0;
         end
       end
@@ -183,5 +203,187 @@ module cfec_arbiter_harness
 
   a_contexts_follow_slots :
   assert property (@(posedge clk) !rst_n || contexts_follow);
+
+  // STALE MARKS
+  // While the watched position's last flip is less than DECODE_DEPTH + 1 slots
+  // old, every decode of either of its codewords that was read in or before
+  // the slot of that flip carries a mark that will drop it: the touched flag
+  // of its parity until the lookup, then the early stale flag, the late stale
+  // flag of two slots, and no grant. These marks make the induction close.
+  localparam int COMMIT_STAGE = CONTEXT_STAGES + 1;
+  localparam int LANE_W = $clog2(ENGINE_LANES);
+
+  logic [STORES-1:0][N-1:0][1:0] touched_flags;
+
+  for (genvar store = 0; store < STORES; store++) begin : g_touched_store
+    for (genvar entry = 0; entry < N; entry++) begin : g_touched_entry
+      assign touched_flags[store][entry] =
+          u_store.g_store[store].u_slot.g_entry[entry].u_entry.touched;
+    end
+  end
+
+  logic       window_open;
+  slot_t      watch_slot;
+  row_t       watch_row;
+  row_t       watch_column;
+  logic [3:0] watch_age;  // slots since the flip, from 1
+  logic       marks_hold;
+
+  assign window_open = u_arbiter.u_flip_order_checker.window_open;
+  assign watch_slot = u_arbiter.u_flip_order_checker.watch_slot;
+  assign watch_row = u_arbiter.u_flip_order_checker.watch_row;
+  assign watch_column = u_arbiter.u_flip_order_checker.watch_column;
+  assign watch_age = 4'(u_arbiter.u_flip_order_checker.age);
+
+  // The row codeword of a bit of slot s is entry row of store s, and its
+  // column codeword is entry column of store s+1
+  function automatic logic on_watch(store_t store, row_t entry);
+    return (store == store_t'(watch_slot) && entry == watch_row)
+        || (store == store_t'(watch_slot + slot_t'(1)) && entry == watch_column);
+  endfunction
+
+  always_comb begin
+    marks_hold = 1'b1;
+    for (int stage = 1; stage <= COMMIT_STAGE; stage++) begin
+      store_t base;
+      logic [2:0] tile;
+      logic parity;
+      base = contexts_base(stage - 1);
+      tile = contexts_tile(stage - 1);
+      parity = (slot_index - 4'(stage)) >= 4'(TILES);
+      for (int bank = 0; bank < BANKS; bank++) begin
+        for (int lane = 0; lane < ENGINE_LANES; lane++) begin
+          store_t store;
+          row_t entry;
+          logic decode;
+          logic marked;
+          store = store_t'(base + store_t'(bank));
+          entry = row_t'({tile, LANE_W'(lane)});
+          decode = 1'b0;
+          marked = 1'b1;
+          if (stage <= READ_STAGES) begin
+            decode = u_arbiter.reads[stage-1][bank];
+            marked = touched_flags[store][entry][parity];
+          end else if (stage == READ_STAGES + 1) begin
+            decode = u_arbiter.checking[bank][lane].valid;
+            marked = touched_flags[store][entry][parity];
+          end else if (stage == READ_STAGES + 2) begin
+            decode = u_arbiter.budgeting[bank][lane].valid;
+            marked = u_arbiter.budget_early_stale[bank][lane];
+          end else if (stage == READ_STAGES + 3) begin
+            decode = u_arbiter.select_admitted[bank][lane];
+            marked = u_arbiter.select_far_stale[bank][lane];
+          end else begin
+            decode = u_arbiter.committed[bank][lane];
+            marked = 1'b0;
+          end
+          if (window_open && stage > int'(watch_age)
+              && on_watch(store, entry) && decode && !marked) begin
+            marks_hold = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  a_stale_marks :
+  assert property (@(posedge clk) !rst_n || marks_hold);
+
+  // The engine assumption holds on every decode in the arbiter, and the
+  // budget stage counts the flips of its own decodes
+  logic decodes_agree;
+  logic budgets_agree;
+
+  function automatic logic distinct(input logic [1:0] valid, input logic [1:0] row_part,
+                                    input row_t [1:0] offset);
+    return !(valid[0] && valid[1]) || row_part[0] != row_part[1] || offset[0] != offset[1];
+  endfunction
+
+  function automatic int needs(input logic [1:0] valid, input logic [1:0] row_part,
+                               input logic part);
+    return int'(valid[0] && row_part[0] == part) + int'(valid[1] && row_part[1] == part);
+  endfunction
+
+  always_comb begin
+    decodes_agree = 1'b1;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int lane = 0; lane < ENGINE_LANES; lane++) begin
+        for (int stage = 0; stage < 4; stage++) begin
+          logic decode;
+          logic [1:0] valid;
+          logic [1:0] row_part;
+          row_t [1:0] offset;
+          case (stage)
+            0: decode = u_arbiter.checking[bank][lane].valid;
+            1: decode = u_arbiter.budgeting[bank][lane].valid;
+            2: decode = u_arbiter.selecting[bank][lane].valid;
+            default: decode = u_arbiter.committed[bank][lane];
+          endcase
+          for (int index = 0; index < 2; index++) begin
+            case (stage)
+              0: begin
+                valid[index] = u_arbiter.checking[bank][lane].flip[index].valid;
+                row_part[index] = u_arbiter.checking[bank][lane].flip[index].row_part;
+                offset[index] = u_arbiter.checking[bank][lane].flip[index].offset;
+              end
+              1: begin
+                valid[index] = u_arbiter.budgeting[bank][lane].flip[index].valid;
+                row_part[index] = u_arbiter.budgeting[bank][lane].flip[index].row_part;
+                offset[index] = u_arbiter.budgeting[bank][lane].flip[index].offset;
+              end
+              2: begin
+                valid[index] = u_arbiter.selecting[bank][lane].flip[index].valid;
+                row_part[index] = u_arbiter.selecting[bank][lane].flip[index].row_part;
+                offset[index] = u_arbiter.selecting[bank][lane].flip[index].offset;
+              end
+              default: begin
+                valid[index] = u_arbiter.commit_decodes[bank][lane].flip[index].valid;
+                row_part[index] = u_arbiter.commit_decodes[bank][lane].flip[index].row_part;
+                offset[index] = u_arbiter.commit_decodes[bank][lane].flip[index].offset;
+              end
+            endcase
+          end
+          if (decode && !distinct(valid, row_part, offset)) decodes_agree = 1'b0;
+          if (stage == 1 && decode
+              && (int'(u_arbiter.budget_row_needs[bank][lane]) != needs(valid, row_part, 1'b1)
+              || int'(u_arbiter.budget_column_needs[bank][lane]) != needs(valid, row_part, 1'b0)))
+          begin
+            decodes_agree = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // The port offsets of the select stage count the admitted flips below
+  always_comb begin
+    budgets_agree = 1'b1;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      int row_below;
+      int column_below;
+      row_below = 0;
+      column_below = 0;
+      for (int lane = 0; lane < ENGINE_LANES; lane++) begin
+        logic [1:0] valid;
+        logic [1:0] row_part;
+        for (int index = 0; index < 2; index++) begin
+          valid[index] = u_arbiter.selecting[bank][lane].flip[index].valid;
+          row_part[index] = u_arbiter.selecting[bank][lane].flip[index].row_part;
+        end
+        if (u_arbiter.select_admitted[bank][lane]
+            && (int'(u_arbiter.select_budget_before[bank][lane].row) != row_below
+            || int'(u_arbiter.select_budget_before[bank][lane].column) != column_below)) begin
+          budgets_agree = 1'b0;
+        end
+        if (u_arbiter.select_admitted[bank][lane]) begin
+          row_below += needs(valid, row_part, 1'b1);
+          column_below += needs(valid, row_part, 1'b0);
+        end
+      end
+    end
+  end
+
+  a_stage_decodes_agree :
+  assert property (@(posedge clk) !rst_n || decodes_agree && budgets_agree);
 
 endmodule
