@@ -715,20 +715,36 @@ soft bits with the erasure mark for the whole frame. A lane that relocks at the
 same skew rejoins at the next frame that it has in time.
 
 The skew limit is 32 clocks in QPSK and 64 in 16QAM (2,048 DP symbols at full
-size). The read side resynchronizes at its next frame boundary when:
+size). The read side decides every frame at its read time, and instead of
+reading it, resynchronizes at that frame boundary when:
 
-- a lane that is locked and enabled cannot be served, and the spread of all
-  locked enabled lanes is within the skew limit;
+- the late-lane rule below finds a late lane within the skew limit;
 - no enabled lane has been usable for ``LOST_FRAMES`` frames;
 - every usable lane's data clock 0 of the next frame was written more than
   ``READ_MARGIN`` + 8 valid clocks before the read side will read it, which
   keeps the latency bound after a late lane relocks earlier;
 - software writes ``CTRL.RESYNC``.
 
-A lane whose spread exceeds the limit is a skew overflow. It is counted, raises
-``SKEW_OVERFLOW`` and stays erased. Two locked enabled lanes with the same
-accepted core ID, or an accepted ID not below the number of enabled cores,
-raise ``ID_ALARM``, and every lane involved is erased. A lane that is not
+The late-lane rule decides frame R over the lanes that take part (see the edge
+rules below). Each of them has a lead for R, and the spread is the largest of
+these leads minus the smallest. A lane that takes part and is not in time for R
+is late. When some lane is late:
+
+- with the spread at most the skew limit, the read side resynchronizes;
+- with the spread above the skew limit, every late lane is in skew overflow,
+  and frame R is read with those lanes substituted.
+
+For example, in QPSK with ``READ_MARGIN`` at 4, leads of 5, 5, 5 and 37
+resynchronize (spread 32), and leads of 5, 5, 5 and 38 put the fourth lane in
+overflow (spread 33). A lane in overflow stays substituted as long as it is
+late. Each decision in which some lane is in overflow that was not in overflow
+at the decision before raises ``SKEW_OVERFLOW`` and counts once in
+``SKEW_OVERFLOWS``. A resynchronization leaves the overflow state of the lanes
+as the last decision found it.
+
+Two locked enabled lanes with the same accepted core ID, or an accepted ID not
+below the number of enabled cores, raise ``ID_ALARM``, and every lane involved
+is erased. A lane that is not
 locked or has no accepted ID yet raises no alarm, and its logical lane is
 simply missing.
 
@@ -755,30 +771,33 @@ The deskew counts time in valid clocks. These rules fix the edges:
   latest start of F written within the skew limit after it sets the time t,
   and frame F+1 is read at t plus one frame length plus ``READ_MARGIN``. The
   read side sends nothing while it synchronizes.
-- The spread is the largest lead minus the smallest, over locked enabled lanes.
-- A lane takes part in the spread, the late-lane rule and the overflow count
-  only when it has written, since it last locked, the frame start of the frame
-  just read (the read count minus one). A lane that relocks therefore joins
+- The lead that enters the spread is taken from the newest frame start that
+  the lane wrote before the read time of R, which must be of frame R-1, R or
+  R+1. It is the read time minus the valid clock of that start, less one frame
+  length for R-1 and plus one for R+1, with the frame length that times frame
+  R. Whether the lane is in time is judged on its start of R alone.
+- A lane takes part in the spread, the late-lane rule and the overflow only
+  when it has written, since it last locked, the frame start of the frame
+  just read (R-1). A lane that relocks therefore joins
   these rules at the boundary after its first frame start, and that frame is
   read with the lane substituted if it is not in time.
 - The lag rule applies only when every enabled lane is in time and mapped.
 - The lost rule counts frames already read in which no lane was served, and
   it resynchronizes at the next boundary. ``LOST_FRAMES`` at 0 acts as 1.
-- A locked lane with no frame start within one frame of the read count has no
-  lead. It is substituted and takes no part in the spread, the late-lane rule
-  or the overflow count.
+- A locked lane whose newest frame start is not of frame R-1, R or R+1, or
+  was written 511 or more valid clocks before the read time, has no lead. It
+  is substituted and takes no part in the spread, the late-lane rule or the
+  overflow.
 - Data clocks that a lane never wrote in a frame it started (because it
   unlocked) are substituted.
 - The first frame after the initial synchronization also carries the
   discontinuity mark.
 - ``CTRL.RESYNC`` while the read side is not synchronized has no effect.
-- A lane that is locked with a frame count counts as a late lane for the first
-  resynchronization cause even before its core ID is accepted.
+- A lane that is locked with a frame count takes part in the late-lane rule
+  even before its core ID is accepted.
 - After a resynchronization, the search for frame F looks only at frame starts
   written from the frame boundary at which it was decided.
 - ``RESYNCS`` does not count the first synchronization after ``rst_n``.
-- ``SKEW_OVERFLOWS`` counts one event per frame decision in which some lane
-  newly enters overflow.
 - At the frame boundary where an apply loads, the read side decides that frame
   with the old settings and lane states, and times and reads it with the old
   frame length and core count. The new settings govern the frames from the
