@@ -748,11 +748,15 @@ is erased. A lane that is not
 locked or has no accepted ID yet raises no alarm, and its logical lane is
 simply missing.
 
-The lanes checked are those enabled in the active set, but the number of
-enabled cores that bounds an ID is taken at every read-side frame boundary.
-An apply that changes the core count therefore moves the bound one frame after
-its load. By then every aligner has gone back to hunt, and the IDs accepted
-under the old count are gone, so a core-count change alone raises no alarm.
+The lanes checked are those enabled in the active set. The number of enabled
+cores that bounds an ID is taken at every read-side frame boundary, including
+those of the timer that runs while the read side is not synchronized, and it
+is the count that was active when the samples that the read side takes in that
+clock entered the sample ports (8 clocks earlier, see Configuration and
+apply). A synchronized read side therefore moves the bound one frame after the
+load. Every lane that held an ID under the old count has dropped it by the time
+the bound moves, because its aligner went back to hunt at the first sample
+under the new count, so a core-count change alone raises no alarm.
 
 Every resynchronization is a discontinuity, reported with the first block of
 the next frame. The read side never stops inside a frame, so every frame it
