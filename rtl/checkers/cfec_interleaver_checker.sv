@@ -14,7 +14,8 @@ module cfec_interleaver_checker
     input logic [3:0] fill_write_index,
     input logic       fill_block_start,
     input logic       fill_frame_start,
-    input logic       fill_three_core
+    input logic       fill_three_core,
+    input logic       fill_flush
 );
 
   localparam int WRITES_PER_FRAME = BLOCKS_PER_FRAME * WRITES_PER_BLOCK;
@@ -79,6 +80,31 @@ module cfec_interleaver_checker
       fill_three_core == output_three_core)
   else $error("core count changed inside an output frame");
 
+  // FLUSH
+  // The strobe follows a whole frame, once, and never comes with a write
+  logic flushed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || fill_valid) begin
+      flushed <= 1'b0;
+    end else if (fill_flush) begin
+      flushed <= 1'b1;
+    end
+  end
+
+  a_flush_known :
+  assert property (@(posedge clk) started && rst_n |-> !$isunknown(fill_flush))
+  else $error("flush strobe is unknown");
+
+  a_flush_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) started && fill_flush |-> !fill_valid)
+  else $error("flush strobe with a row write");
+
+  a_flush_after_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && fill_flush |-> in_output_frame && writes == 8'(WRITES_PER_FRAME) && !flushed)
+  else $error("flush strobe after %0d writes of a frame", writes);
+
   a_block_start :
   assert property (@(posedge clk) disable iff (!rst_n)
       started && fill_valid |-> fill_block_start == (fill_write_index == 4'd0))
@@ -99,5 +125,6 @@ bind cfec_interleaver cfec_interleaver_checker u_checker (
     .fill_write_index(fill.write_index),
     .fill_block_start(fill.block_start),
     .fill_frame_start(fill.frame_start),
-    .fill_three_core (fill.three_core)
+    .fill_three_core (fill.three_core),
+    .fill_flush      (fill.flush)
 );

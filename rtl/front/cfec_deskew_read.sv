@@ -55,6 +55,7 @@ module cfec_deskew_read
     output logic synced,
     output logic skew_overflow,  // pulse
     output logic resync,  // pulse
+    output logic resync_decided,  // pulse, first clock in which a resynchronization is known
     output logic frame_boundary,  // pulse, the last clock before a read-side frame
     output logic [CORES-1:0] frame_core_enable  // enables of the frames being decided
 );
@@ -529,6 +530,7 @@ module cfec_deskew_read
   logic rule_late;
   logic rule_lag;
   logic rule_lost;
+  logic s3_loaded;
   logic [CORES-1:0] s3_overflow;
   logic [CORES-1:0] s3_served;
   logic [CORES-1:0] s3_physical_served;
@@ -541,6 +543,18 @@ module cfec_deskew_read
   assign rule_lag = |s2_enable && &(s2_usable | ~s2_enable) && &(s2_early | ~s2_enable);
   // The lost rule counts frames already read, and a count of zero acts as one
   assign rule_lost = lost_count >= (config_lost == '0 ? 8'd1 : config_lost);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_loaded <= 1'b0;
+    end else begin
+      s3_loaded <= tick && s2_valid;
+    end
+  end
+
+  // The decision is final once stage 3 holds it, a few valid clocks before
+  // the act stage, so the interleaver hears of it as early as possible.
+  assign resync_decided = s3_loaded && resync_now;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

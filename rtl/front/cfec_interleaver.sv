@@ -263,9 +263,49 @@ module cfec_interleaver
 
   assign write_erased = (!write_three_core && |word_erased[0]) || |touched;
 
-  // FILL OUTPUT
-  assign fill.flush = 1'b0;
+  // FLUSH
+  // At full size the read side decides a resynchronization just before the
+  // last write of the frame it has read, so the strobe waits for that write.
+  // At reduced size the 16 overhead clocks put the decision after it, and
+  // the strobe follows the decision.
+  logic last_write;  // the write on fill is the last of its frame
+  logic frame_open;  // a frame has started and its last write is not out
+  logic frame_closed;  // that write is out, and no flush or frame followed
+  logic flush_wanted;  // a resynchronization waits for the last write
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_write <= 1'b0;
+      frame_open <= 1'b0;
+      frame_closed <= 1'b0;
+      flush_wanted <= 1'b0;
+      fill.flush <= 1'b0;
+    end else begin
+      fill.flush <= 1'b0;
+      if (write_pending) begin
+        last_write <= int'(write_number) == WRITES_PER_FRAME - 1;
+      end
+
+      if (fill.valid && last_write) begin
+        fill.flush <= flush_wanted || in.resync;
+        frame_open <= 1'b0;
+        frame_closed <= !(flush_wanted || in.resync);
+        flush_wanted <= 1'b0;
+      end else if (in.resync && frame_closed) begin
+        fill.flush <= 1'b1;
+        frame_closed <= 1'b0;
+      end else if (in.resync && frame_open) begin
+        flush_wanted <= 1'b1;
+      end
+
+      if (write_pending && write_number == '0) begin
+        frame_open <= 1'b1;
+        frame_closed <= 1'b0;
+      end
+    end
+  end
+
+  // FILL OUTPUT
   always_ff @(posedge clk) begin
     if (write_pending) begin
       fill.rows <= rows_next;

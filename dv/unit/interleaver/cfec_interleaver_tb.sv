@@ -118,6 +118,70 @@ module cfec_interleaver_tb;
     end
   endtask
 
+  // FLUSH CHECK
+  // A resynchronization reported after a frame flushes the window in the
+  // clock after the later of the frame's last write and the report.
+  localparam realtime PERIOD = 2.5ns;
+  localparam int WRITES_PER_FRAME = BLOCKS_PER_FRAME * WRITES_PER_BLOCK;
+
+  bit frame_driven;  // a frame was driven since the last report
+  bit flush_due;
+  realtime resync_time;
+  realtime last_write_time;
+  int frame_writes;
+  int flushes;
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        flush_due = 1'b0;
+        frame_driven = 1'b0;
+        frame_writes = 0;
+      end else begin
+        if (fill.valid) begin
+          frame_writes = fill.frame_start ? 1 : frame_writes + 1;
+          if (fill.frame_start && flush_due) begin
+            $display("ERROR: frame started with a flush still due");
+            errors++;
+            flush_due = 1'b0;
+          end
+          if (frame_writes == WRITES_PER_FRAME) last_write_time = $realtime;
+        end
+        if (fill.flush) begin
+          realtime due_time;
+          due_time = (resync_time > last_write_time ? resync_time : last_write_time) + PERIOD;
+          if (fill.valid) begin
+            $display("ERROR: flush strobe with a write");
+            errors++;
+          end
+          if (!flush_due || frame_writes != WRITES_PER_FRAME || $realtime != due_time) begin
+            $display("ERROR: flush at %0t, due %0b at %0t after %0d writes", $realtime, flush_due,
+                     due_time, frame_writes);
+            errors++;
+          end
+          flush_due = 1'b0;
+          flushes++;
+        end else if (flush_due && $realtime > resync_time + PERIOD
+                     && frame_writes == WRITES_PER_FRAME
+                     && $realtime > last_write_time + PERIOD) begin
+          $display("ERROR: no flush after the report at %0t", resync_time);
+          errors++;
+          flush_due = 1'b0;
+        end
+      end
+    end
+  end
+
+  task automatic report_resync();
+    deskewed.resync <= 1'b1;
+    if (frame_driven) begin
+      flush_due = 1'b1;
+      resync_time = $realtime;
+    end
+    frame_driven = 1'b0;
+  endtask
+
   // MONITOR
   // Outputs are sampled and inputs driven at the falling edge, away from the
   // flops, so no process order of the simulator matters
@@ -170,6 +234,7 @@ module cfec_interleaver_tb;
   // DRIVER
   task automatic idle_clock();
     deskewed.valid <= 1'b0;
+    deskewed.resync <= 1'b0;
     deskewed.frame_start <= 1'b0;
     deskewed.discontinuity <= 1'b0;
     deskewed.soft_bits <= 'x;
@@ -189,6 +254,7 @@ module cfec_interleaver_tb;
       substituted[lane] = $urandom_range(99) < erase_percent;
     end
     deskewed.valid <= 1'b1;
+    deskewed.resync <= 1'b0;
     deskewed.soft_bits <= word;
     deskewed.erased <= erased;
     deskewed.substituted <= substituted;
@@ -199,8 +265,14 @@ module cfec_interleaver_tb;
     @(negedge clk);
   endtask
 
-  // Drives one frame, or its first clocks when cut is not negative
-  task automatic drive_frame(input bit three_core, input int gap_percent, input int cut);
+  // Drives one frame, or its first clocks when cut is not negative. A
+  // resynchronization is reported with the data clock resync_at before the
+  // last one, or -resync_at clocks after it, and none when resync_at is
+  // NO_RESYNC.
+  localparam int NO_RESYNC = -1000;
+
+  task automatic drive_frame(input bit three_core, input int gap_percent, input int cut,
+                             input int resync_at = NO_RESYNC);
     int clocks;
     bit discontinuity;
     int erase_percent;
@@ -208,13 +280,51 @@ module cfec_interleaver_tb;
     discontinuity = $urandom_range(3) == 0;
     erase_percent = $urandom_range(3) == 0 ? 0 : $urandom_range(4);
     stream_length = 0;
+    frame_driven = 1'b1;
     for (int data_clock = 0; data_clock < clocks; data_clock++) begin
       if (cut >= 0 && data_clock == cut) return;
       while ($urandom_range(99) < gap_percent) idle_clock();
-      drive_clock(data_clock == 0, discontinuity, three_core, erase_percent, 1'b1);
+      if (resync_at >= 0 && data_clock == clocks - 1 - resync_at) begin
+        deskewed.valid <= 1'b1;
+        report_resync();
+        drive_clock_keep(data_clock == 0, discontinuity, three_core, erase_percent);
+      end else begin
+        drive_clock(data_clock == 0, discontinuity, three_core, erase_percent, 1'b1);
+      end
     end
     build_frame(three_core, discontinuity);
+    if (resync_at < 0 && resync_at != NO_RESYNC) begin
+      repeat (-resync_at - 1) idle_clock();
+      deskewed.valid <= 1'b0;
+      deskewed.frame_start <= 1'b0;
+      report_resync();
+      @(negedge clk);
+      repeat (8) idle_clock();
+    end
     repeat (OH_CLOCKS) idle_clock();
+  endtask
+
+  // A data clock driven with the resync report that the caller has set
+  task automatic drive_clock_keep(input bit frame_start, input bit discontinuity,
+                                  input bit three_core, input int erase_percent);
+    soft_t [CORES-1:0][CORE_BITS-1:0] word;
+    logic [CORES-1:0] erased;
+    logic [CORES-1:0] substituted;
+    for (int lane = 0; lane < CORES; lane++) begin
+      for (int bit_index = 0; bit_index < CORE_BITS; bit_index++) begin
+        word[lane][bit_index] = soft_t'($urandom);
+      end
+      erased[lane] = $urandom_range(99) < erase_percent;
+      substituted[lane] = $urandom_range(99) < erase_percent;
+    end
+    deskewed.soft_bits <= word;
+    deskewed.erased <= erased;
+    deskewed.substituted <= substituted;
+    deskewed.frame_start <= frame_start;
+    deskewed.discontinuity <= discontinuity;
+    deskewed.three_core <= three_core;
+    capture_clock(word, erased | substituted);
+    @(negedge clk);
   endtask
 
   // SEQUENCE
@@ -231,6 +341,8 @@ module cfec_interleaver_tb;
     deskewed.erased = '0;
     deskewed.substituted = '0;
     deskewed.three_core = 1'b0;
+    deskewed.resync = 1'b0;
+    flushes = 0;
     rst_n = 1'b0;
     @(negedge clk);
     idle_clock();
@@ -244,6 +356,34 @@ module cfec_interleaver_tb;
     for (int frame = 0; frame < FRAMES; frame++) begin
       drive_frame(1'($urandom_range(1)), $urandom_range(30), -1);
       compare_writes();
+    end
+
+    // Resynchronizations reported with the last data clocks, as at full size,
+    // and after the frame, as at reduced size. A second report with no frame
+    // in between flushes nothing.
+    repeat (6) idle_clock();
+    report_resync();
+    @(negedge clk);
+    repeat (6) idle_clock();
+    for (int frame = 0; frame < 12; frame++) begin
+      int resync_at;
+      // Reports 1 to 3 clocks after the last data clock meet its write
+      if (frame % 2 == 0) resync_at = $urandom_range(2);
+      else if (frame < 6) resync_at = -(frame / 2 + 1);
+      else resync_at = -$urandom_range(4, 20);
+      drive_frame(1'($urandom_range(1)), $urandom_range(20), -1, resync_at);
+      if (frame % 3 == 0) begin
+        report_resync();
+        @(negedge clk);
+        repeat (4) idle_clock();
+      end
+      drive_frame(1'($urandom_range(1)), 0, -1);
+      compare_writes();
+    end
+    repeat (6) idle_clock();
+    if (flushes != 13) begin
+      $display("ERROR: %0d flushes, expected 13", flushes);
+      errors++;
     end
 
     // Reset in mid-frame, then the tail of a frame that must be ignored
@@ -273,12 +413,13 @@ module cfec_interleaver_tb;
                observed.size());
       errors++;
     end
-    if (checks < (FRAMES + 8) * BLOCKS_PER_FRAME * WRITES_PER_BLOCK) begin
+    if (checks < (FRAMES + 32) * BLOCKS_PER_FRAME * WRITES_PER_BLOCK) begin
       $display("ERROR: only %0d writes checked", checks);
       errors++;
     end
     if (errors == 0) begin
-      $display("PASS cfec_interleaver_tb N=%0d: %0d writes checked", N, checks);
+      $display("PASS cfec_interleaver_tb N=%0d: %0d writes checked, %0d flushes", N, checks,
+               flushes);
     end else begin
       $fatal(1, "FAIL cfec_interleaver_tb N=%0d: %0d errors in %0d writes", N, errors, checks);
     end
