@@ -55,6 +55,20 @@ module cfec_deskew
 
   assign lane_enable = enable_line[LANE_DEPTH-1];
 
+  // The read side takes the samples one register after the write sides, and
+  // bounds the core IDs by the count those samples entered with. A lane that
+  // holds an ID under an old count drops it by the time that count leaves,
+  // also when the unsynchronized timer makes a boundary just after a load.
+  logic [CORES-1:0] sample_enable;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sample_enable <= cfg.core_enable;
+    end else begin
+      sample_enable <= lane_enable;
+    end
+  end
+
   // WRITE SIDES
   logic [CORES-1:0] read_enable;
   logic [CORES-1:0][ADDRESS_W-1:0] read_address;
@@ -134,6 +148,7 @@ module cfec_deskew
   logic read_frame_start;
   logic read_discontinuity;
   logic read_three_core;
+  logic read_resync;
   logic [CORES-1:0] read_lane_served;
   logic [CORES-1:0][1:0] read_lane_source;
 
@@ -145,7 +160,7 @@ module cfec_deskew
       .tick              (tick),
       .modulation        (cfg.modulation),
       .three_core        (cfg.three_core),
-      .core_enable       (cfg.core_enable),
+      .core_enable       (sample_enable),
       .read_margin       (cfg.read_margin),
       .lost_frames       (cfg.lost_frames),
       .resync_request    (cfg.resync_request),
@@ -178,6 +193,7 @@ module cfec_deskew
       .synced            (deskew_synced),
       .skew_overflow     (skew_overflow),
       .resync            (resync),
+      .resync_decided    (read_resync),
       .frame_boundary    (frame_boundary),
       .frame_core_enable (frame_core_enable)
   );
@@ -215,6 +231,7 @@ module cfec_deskew
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out.valid <= 1'b0;
+      out.resync <= 1'b0;
       out.frame_start <= 1'b0;
       out.discontinuity <= 1'b0;
       out.three_core <= 1'b0;
@@ -222,6 +239,7 @@ module cfec_deskew
       out.substituted <= '0;
     end else begin
       out.valid <= data_valid;
+      out.resync <= read_resync;
       if (data_valid) begin
         out.frame_start <= data_frame_start;
         out.discontinuity <= data_discontinuity;
