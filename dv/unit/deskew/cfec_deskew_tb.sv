@@ -518,13 +518,33 @@ module cfec_deskew_tb;
   end
 
   // MONITOR
+  // A resynchronization reaches the interleaver once the frame just read is
+  // out whole, and nothing follows it but the first frame after the gap.
   int dut_resyncs;
   int dut_overflows;
+  int dut_reports;
+  int frame_beats;
+  bit reported;
 
   always @(negedge clk) begin
     if (rst_n) begin
       if (resync) dut_resyncs++;
       if (skew_overflow) dut_overflows++;
+      if (deskewed.valid) begin
+        frame_beats = deskewed.frame_start ? 1 : frame_beats + 1;
+        if (reported && !(deskewed.frame_start && deskewed.discontinuity)) begin
+          fail("data clock after a resynchronization report");
+        end
+        reported = 1'b0;
+      end
+      if (deskewed.resync) begin
+        dut_reports++;
+        reported = 1'b1;
+        if (frame_beats != 0 && frame_beats != data_clocks) begin
+          fail($sformatf("resynchronization reported after %0d data clocks of a frame",
+                         frame_beats));
+        end
+      end
       if (deskewed.valid) begin
         beat_t beat;
         beat.frame_start = deskewed.frame_start;
@@ -624,8 +644,9 @@ module cfec_deskew_tb;
     end
     if (observed.size() != 0)
       fail($sformatf("%0d output clocks beyond the model", observed.size()));
-    if (dut_resyncs != model_resyncs) begin
-      fail($sformatf("%0d resynchronizations, model %0d", dut_resyncs, model_resyncs));
+    if (dut_resyncs != model_resyncs || dut_reports != model_resyncs) begin
+      fail($sformatf("%0d resynchronizations and %0d reports, model %0d", dut_resyncs,
+                     dut_reports, model_resyncs));
     end
     if (dut_overflows != model_overflows) begin
       fail($sformatf("%0d skew overflows, model %0d", dut_overflows, model_overflows));
@@ -710,6 +731,9 @@ module cfec_deskew_tb;
     model_overflows = 0;
     dut_resyncs = 0;
     dut_overflows = 0;
+    dut_reports = 0;
+    frame_beats = 0;
+    reported = 1'b0;
     valid_clock = 0;
     latency = -1;
     repeat (4) @(negedge clk);
