@@ -843,16 +843,36 @@ Configuration and apply
 Every field of the CFG registers is shadowed. Software writes the shadow set and
 then ``CTRL.APPLY``. The active set takes the shadow values at the next frame
 boundary of the deskew read side, or in the next clock while the read side is
-not synchronized, and ``STATUS.APPLY_PENDING`` is high until then. A shadow write in the same clock as the load is not taken into that load.
-A second apply while one is pending changes nothing. The active set governs the samples that enter
-the sample ports from the clock after the load. The front end, from the sample
-ports to the deskew read side, is 7 clocks deep, so a load at a read-side
-frame boundary governs the samples that enter 8 clocks after those that the
-read side takes in the boundary clock, and every later sample. Samples already inside the
-front end keep the settings they entered with. A change of modulation or
-core count breaks traffic, because the far end changes its frames too. Lanes
-unlock and relock, the blocks in between are flagged, and the decoder never
-stops.
+not synchronized, and ``STATUS.APPLY_PENDING`` is high until then. A shadow
+write in the same clock as the load is not taken into that load. A second apply
+while one is pending changes nothing.
+
+A sample word is demapped, quantized and framed with the active set of the
+clock in which it enters the sample ports, so a set loaded in clock L governs
+the words that enter from clock L+1 on. Words already inside the front end keep
+the settings they entered with, and so do the data clocks made of them.
+
+The front end is 8 clocks deep from the sample ports to the deskew read side
+(2 clocks in the combiner, 5 in the aligner and 1 at the buffer write). These
+are clocks, idle ones included, because every stage is a register. A read-side
+frame boundary is the clock in which the read side takes the last valid clock
+of a frame. When the samples of that valid clock entered in clock e, the load
+is in clock e+8 and the new set governs the words that enter from clock e+9 on.
+For example, when the last valid clock of a frame entered in clock 1000, the
+set loaded at the boundary after it governs the words from clock 1009, whether
+or not idle clocks follow clock 1000.
+
+A change of modulation or core count breaks traffic, because the far end
+changes its frames too. Each aligner goes back to hunt at the first valid word
+whose modulation or core count differs from that of the valid word before it.
+An aligner writes a data clock when it takes the word that follows the one
+holding the first DP symbol of that data clock, so a data clock is written only
+when that word entered under the same settings. With the ports skewed by part
+of a clock, a data clock whose symbols entered partly before and partly after
+the load is therefore never written, and it is substituted in the frame being
+read like any data clock that an unlocked lane did not write (see Deskew and
+lane reorder). Lanes relock, the blocks in between are flagged, and the decoder
+never stops.
 
 A core with its ``CORE_EN`` bit clear is stopped: its combiner, aligner and
 deskew write side are clock-gated and it takes no part in core-ID checks.
@@ -1015,6 +1035,18 @@ low, so no APB transfer completes, and it empties the output FIFO and holds
 beats until the first beat of a frame arrives (each counted in
 ``OUT_DROPPED_BEATS``), so the sink sees only whole frames. An APB transfer
 can start in the first clock after ``presetn`` rises.
+
+The datapath keeps running through ``presetn``, and the active set it sees
+changes like a load in the first clock that ``presetn`` is low:
+
+- the reset values govern the words that enter from the next clock on, and a
+  pending apply or a load due in that clock is dropped;
+- the words that entered before keep their settings, so the words that entered
+  between an apply's load and ``presetn`` keep the loaded set;
+- when the modulation or core count of the words changes, the aligners go back
+  to hunt at the first word under the reset values, as after an apply;
+- the read side is not reset, and it times and decides the frames from its next
+  boundary with the reset values.
 
 ``rst_n`` low resets the datapath from the combiners to the deframer and keeps
 the registers, including the counters. While it is low the sample inputs are
