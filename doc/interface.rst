@@ -830,6 +830,15 @@ frame-start mark on the first write of a frame, the erasure mark when any bit
 in it is erased, and the discontinuity mark on the first write of a frame after
 a resynchronization.
 
+When the read side resynchronizes, the interleaver tells the window to flush
+(see Flush) with a strobe that carries no write. The strobe comes in the clock
+after the last write of the frame just read, or in the clock after the read
+side's decision when that is later. The decision comes 3 valid clocks after the
+read time of the frame that is not read, which at full size is before that
+last write, and at reduced size, where the overhead spans 16 clocks, after it.
+The decoding does not depend on the clock of the strobe, because a forced shift
+waits for the 16 slots of the interval that the last write opened.
+
 Every row write also carries the core count of its frame. A block keeps the
 core count of the frame it came from, and the drain assigns each position to
 logical core t div 2, where t is the tributary that this map gives the
