@@ -836,8 +836,8 @@ after the last write of the frame just read, or in the clock after the read
 side's decision when that is later. The decision comes 3 valid clocks after the
 read time of the frame that is not read, which at full size is before that
 last write, and at reduced size, where the overhead spans 16 clocks, after it.
-The decoding does not depend on the clock of the strobe, because a forced shift
-waits for the 16 slots of the interval that the last write opened.
+A late strobe only adds idle clocks between intervals, so the decoding does not
+depend on its clock (see Schedule).
 
 Every row write also carries the core count of its frame. A block keeps the
 core count of the frame it came from, and the drain assigns each position to
