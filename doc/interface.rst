@@ -768,6 +768,10 @@ The deskew counts time in valid clocks. These rules fix the edges:
   read. A lane's lead is the read time minus the valid clock in which the lane
   wrote its data clock 0 of F. The lane is in time when its lead is at least 1
   and at most ``READ_MARGIN`` plus the skew limit.
+- A lane writes a data clock in the valid clock in which the word that follows
+  the word holding its first DP symbol entered. With a frame that starts on a
+  word boundary, that is one valid clock after the word that holds the whole
+  data clock.
 - ``READ_MARGIN`` is used clamped to 1 to 48, because a margin of 0 would
   resynchronize at every frame and one above 48 would overrun the buffer.
 - Synchronization takes the first frame start written by a locked enabled
