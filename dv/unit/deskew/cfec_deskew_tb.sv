@@ -779,6 +779,57 @@ module cfec_deskew_tb;
              model_resyncs, model_overflows);
   endtask
 
+  // CORE-COUNT APPLY BEFORE SYNCHRONIZATION
+  // The change to three cores lands while the read side waits to synchronize.
+  // Every aligner goes back to hunt, and its lane drops its ID 8 clocks after
+  // the change. Until then lane 3 still holds ID 3, which no boundary of the
+  // read side may turn into an alarm.
+  task automatic count_change_run(input int change_clock, input int end_clock,
+                                  output int synced_clock);
+    synced_clock = -1;
+    while (valid_clock < end_clock) begin
+      line_valid = 1'b1;
+      valid_clock++;
+      if (valid_clock == change_clock) begin
+        cfg.core_enable = 4'b1011;
+        cfg.three_core  = 1'b1;
+        for (int lane = 0; lane < CORES; lane++) at(change_clock + 8, lane, 1'b0, skew[lane]);
+      end
+      drive_valid_clock();
+      @(negedge clk);
+      if (deskew_synced && synced_clock < 0) synced_clock = valid_clock;
+      if (|id_alarm) fail($sformatf("ID alarm %b at valid clock %0d, change at %0d", id_alarm,
+                                    valid_clock, change_clock));
+    end
+    line_valid = 1'b0;
+    repeat (12) @(negedge clk);
+    observed.delete();
+    expected_frames.delete();
+  endtask
+
+  task automatic count_change_scenarios();
+    int synced_clock;
+    int unused;
+    int errors_before;
+    int latency_before;
+    errors_before  = errors;
+    latency_before = latency;
+    start_scenario(MOD_QPSK, 4'b1111, 4, 4, 0);
+    skew = '{0, 5, 9, 20};
+    lock_all(FRAME_OFFSET - 300, 0);
+    count_change_run(-1, FRAME_OFFSET + 2 * FRAME_4, synced_clock);
+    if (synced_clock < 0) fail("no synchronization before the core-count change");
+    for (int lead = 0; lead < 12; lead++) begin
+      start_scenario(MOD_QPSK, 4'b1111, 4, 4, 0);
+      skew = '{0, 5, 9, 20};
+      lock_all(FRAME_OFFSET - 300, 0);
+      count_change_run(synced_clock - lead, synced_clock + 40, unused);
+    end
+    $display("%s core-count change before synchronization: %0d leads",
+             errors == errors_before ? "ok  " : "FAIL", 12);
+    latency = latency_before;
+  endtask
+
   // Locks every enabled lane at its own time, with one skew
   task automatic lock_all(input int first_time, input int spread);
     for (int lane = 0; lane < CORES; lane++) begin
@@ -925,6 +976,8 @@ module cfec_deskew_tb;
     lock_all(FRAME_OFFSET - 100, 0);
     run_clocks(FRAME_OFFSET + 10 * FRAME_4);
     finish_scenario("after a reset in traffic", 1'b1);
+
+    count_change_scenarios();
 
     if (frames_checked < 150) fail($sformatf("only %0d frames checked", frames_checked));
     if (errors == 0) begin
