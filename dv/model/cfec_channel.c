@@ -62,6 +62,8 @@ void cfec_case_defaults(cfec_case_t *spec) {
   spec->enhancement = 64;
   spec->clocks = 4000;
   spec->dead_port = -1;
+  spec->dead_group = -1;
+  spec->short_group = -1;
   spec->slip_port = -1;
   spec->switch_frame = -1;
   spec->return_frame = -1;
@@ -203,11 +205,13 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     else if (!strcmp(key, "enhancement_swing")) spec->enhancement_swing = number;
     else if (!strcmp(key, "short_group_period")) spec->short_group_period = number;
     else if (!strcmp(key, "short_group_length")) spec->short_group_length = number;
+    else if (!strcmp(key, "short_group")) spec->short_group = number;
     else if (!strcmp(key, "valid_gap_percent")) spec->valid_gap_percent = number;
     else if (!strcmp(key, "clocks")) spec->clocks = number;
     else if (!strcmp(key, "dead_port")) spec->dead_port = number;
     else if (!strcmp(key, "dead_clock")) spec->dead_clock = number;
     else if (!strcmp(key, "dead_clocks")) spec->dead_clocks = number;
+    else if (!strcmp(key, "dead_group")) spec->dead_group = number;
     else if (!strcmp(key, "slip_port")) spec->slip_port = number;
     else if (!strcmp(key, "slip_clock")) spec->slip_clock = number;
     else if (!strcmp(key, "slip_symbols")) spec->slip_symbols = number;
@@ -409,6 +413,7 @@ int cfec_channel_init(cfec_channel_t *channel, const cfec_case_t *spec) {
 
   for (int p = 0; p < CFEC_CORES; p++) channel->pointer[p] = -spec->skew[p];
   for (int t = 0; t < CFEC_TRIBS; t++) channel->factor[t] = spec->enhancement;
+  channel->group_index = -1;
 
   /* Core correlation, Cholesky factor */
   for (int i = 0; i < CFEC_CORES; i++) {
@@ -439,7 +444,10 @@ void cfec_channel_free(cfec_channel_t *channel) {
   memset(channel, 0, sizeof(*channel));
 }
 
-void cfec_channel_restart_groups(cfec_channel_t *channel) { channel->group_position = 0; }
+void cfec_channel_restart_groups(cfec_channel_t *channel) {
+  channel->group_position = 0;
+  channel->group_index = -1;
+}
 
 const uint8_t *cfec_channel_payload(const cfec_channel_t *channel, int frame) {
   if (frame < 0 || frame >= channel->frame_total) return NULL;
@@ -509,6 +517,13 @@ static double noise_sigma(const cfec_case_t *spec, int modulation) {
   return sqrt(symbol_energy / (2.0 * pow(10.0, spec->es_n0_db / 10.0)));
 }
 
+static int dead_now(const cfec_channel_t *channel, long clock) {
+  const cfec_case_t *spec = &channel->spec;
+  if (spec->dead_group >= 0) return channel->group_index == spec->dead_group;
+  return clock >= spec->dead_clock &&
+         (spec->dead_clocks == 0 || clock < spec->dead_clock + spec->dead_clocks);
+}
+
 void cfec_channel_next(cfec_channel_t *channel, cfec_channel_clock_t *out) {
   const cfec_case_t *spec = &channel->spec;
   const cfec_geometry_t *geometry = &channel->geometry;
@@ -538,7 +553,10 @@ void cfec_channel_next(cfec_channel_t *channel, cfec_channel_clock_t *out) {
   /* Enhancement factors per group */
   if (channel->group_position == 0) {
     long period = spec->short_group_period;
-    int cut = period > 0 && channel->group_count % period == period - 1;
+    int cut;
+    channel->group_index++;
+    cut = (period > 0 && channel->group_count % period == period - 1) ||
+          channel->group_index == spec->short_group;
     channel->group_length = cut && spec->short_group_length > 0 ? spec->short_group_length : 16;
     channel->group_count++;
     out->strobe = 1;
@@ -614,10 +632,7 @@ void cfec_channel_next(cfec_channel_t *channel, cfec_channel_clock_t *out) {
           noise *= scale;
         }
         int8_t sample = quantize(clean + noise);
-        if (p == spec->dead_port && clock >= spec->dead_clock &&
-            (spec->dead_clocks == 0 || clock < spec->dead_clock + spec->dead_clocks)) {
-          sample = 0;
-        }
+        if (p == spec->dead_port && dead_now(channel, clock)) sample = 0;
         if (component) out->in_q[p][l] = sample;
         else out->in_i[p][l] = sample;
       }

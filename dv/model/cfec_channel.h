@@ -37,6 +37,7 @@ typedef struct cfec_case {
   int enhancement_swing;       /* uniform spread per group */
   int short_group_period;      /* every this many groups one is cut short, 0 never */
   int short_group_length;      /* valid clocks of a short group */
+  int short_group;             /* one group cut short, counted from rst_n, -1 none */
   int valid_gap_percent;
   long clocks;                 /* length of the run */
 
@@ -44,6 +45,7 @@ typedef struct cfec_case {
   int dead_port;
   long dead_clock;
   long dead_clocks;            /* length of the outage, 0 for a core that stays dead */
+  int dead_group;              /* or the outage is this one group, counted from rst_n */
   int slip_port;
   long slip_clock;
   int slip_symbols;            /* positive drops symbols, negative repeats */
@@ -123,6 +125,7 @@ typedef struct cfec_channel {
   int group_position;                    /* valid clocks into the strobe group */
   int group_length;
   long group_count;
+  long group_index;                      /* current group since the last restart */
   int factor[CFEC_TRIBS];
   double noise_sigma;
   double cholesky[CFEC_CORES][CFEC_CORES];

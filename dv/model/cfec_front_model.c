@@ -110,6 +110,10 @@ uint64_t cfec_marker_encode(int core_id, int modulation, int three_core, int fra
 
 int cfec_marker_check(uint64_t marker) { return (marker >> 48) == marker_check_field(marker); }
 
+int cfec_marker_id_check(uint64_t marker) {
+  return (marker & 0xF) < CFEC_CORES && ((marker >> 48) & 0xF) == (marker_check_field(marker) & 0xF);
+}
+
 /* CONFIGURATION */
 void cfec_config_reset(cfec_config_t *config) {
   config->modulation = CFEC_QPSK;
@@ -222,8 +226,8 @@ static void close_group(cfec_tracker_t *tracker, const cfec_config_t *config) {
         core->bad_run = 0;
       }
     }
-    core->pending[1] = core->pending[0];
-    core->pending[0] = core->faulted;
+    core->untaken_fault |= core->latest_fault;
+    core->latest_fault = core->faulted;
   }
   tracker->last_length = tracker->group_clocks;
   tracker->group_clocks = 0;
@@ -231,9 +235,10 @@ static void close_group(cfec_tracker_t *tracker, const cfec_config_t *config) {
 }
 
 /* New quantizer set at the strobe of group g: the factor of group g-1 with E
-   after group g-2, and the faults decided after group g-2. A group g-1 shorter
-   than 8 valid clocks leaves the set as it is. Right after rst_n the history
-   holds the reset values. */
+   after group g-2, and every fault decided up to group g-2 that no change took.
+   A group g-1 shorter than 8 valid clocks leaves the set as it is, and its
+   older faults wait for the next change. Right after rst_n the history holds
+   the reset values. */
 static void open_group(cfec_tracker_t *tracker, const int *factor) {
   int change;
 
@@ -252,7 +257,10 @@ static void open_group(cfec_tracker_t *tracker, const int *factor) {
     trib->factor = factor[t] < 16 ? 16 : factor[t];
   }
   if (!change) return;
-  for (int c = 0; c < CFEC_CORES; c++) tracker->core[c].erase = tracker->core[c].pending[1];
+  for (int c = 0; c < CFEC_CORES; c++) {
+    tracker->core[c].erase = tracker->core[c].untaken_fault;
+    tracker->core[c].untaken_fault = 0;
+  }
 }
 
 static int decision_level(int modulation, int sample) {
@@ -383,16 +391,22 @@ static int alignment_match(const cfec_config_t *config, const cfec_symbol_stream
 
 static void record_frame(cfec_aligner_t *aligner, const cfec_config_t *config,
                          const cfec_geometry_t *geometry, const cfec_symbol_stream_t *stream,
-                         long start) {
+                         long start, int matched) {
   int modulation = config->modulation;
   uint64_t marker = overhead_word(stream, start + 16);
   cfec_aligned_frame_t *frame;
 
-  /* Marker fields */
+  /* Frame count */
   if (cfec_marker_check(marker)) {
-    int id = (int)(marker & 0xF);
     aligner->frame_count = (int)((marker >> 8) & 0xFFFF);
     aligner->have_count = 1;
+  } else {
+    aligner->frame_count = aligner->have_count ? (aligner->frame_count + 1) & 0xFFFF : -1;
+  }
+
+  /* Core ID, from markers whose ID columns check. Others leave the run alone. */
+  if (matched && cfec_marker_id_check(marker)) {
+    int id = (int)(marker & 0xF);
     if (id == aligner->candidate_id) {
       aligner->candidate_run++;
     } else {
@@ -400,9 +414,6 @@ static void record_frame(cfec_aligner_t *aligner, const cfec_config_t *config,
       aligner->candidate_run = 1;
     }
     if (aligner->candidate_run >= cfec_at_least_one(config->id_persist)) aligner->accepted_id = id;
-  } else {
-    aligner->frame_count = aligner->have_count ? (aligner->frame_count + 1) & 0xFFFF : -1;
-    aligner->candidate_run = 0;
   }
 
   if (aligner->frame_total == aligner->frame_capacity) {
@@ -451,7 +462,7 @@ void cfec_aligner_advance(cfec_aligner_t *aligner, const cfec_config_t *config,
           aligner->state = CFEC_LOCK;
           aligner->misses = 0;
           aligner->lock_epoch++;
-          record_frame(aligner, config, geometry, stream, at);
+          record_frame(aligner, config, geometry, stream, at, 1);
         }
       } else {
         aligner->position = at + 1;
@@ -463,7 +474,7 @@ void cfec_aligner_advance(cfec_aligner_t *aligner, const cfec_config_t *config,
           aligner->state = CFEC_LOCK;
           aligner->misses = 0;
           aligner->lock_epoch++;
-          record_frame(aligner, config, geometry, stream, at);
+          record_frame(aligner, config, geometry, stream, at, 1);
         }
         aligner->expected = at + frame_length;
       } else {
@@ -475,7 +486,7 @@ void cfec_aligner_advance(cfec_aligner_t *aligner, const cfec_config_t *config,
       if (aligner->misses >= cfec_at_least_one(config->unlock_count)) {
         cfec_aligner_hunt(aligner, at + 1);
       } else {
-        record_frame(aligner, config, geometry, stream, at);
+        record_frame(aligner, config, geometry, stream, at, match);
         aligner->expected = at + frame_length;
       }
     }

@@ -62,6 +62,9 @@ void cfec_interleave_map_free(cfec_interleave_map_t *map);
 uint64_t cfec_marker_encode(int core_id, int modulation, int three_core, int frame_count);
 int cfec_marker_check(uint64_t marker);
 
+/* ID below 4 and check bits 51:48 right for bits 3:0 */
+int cfec_marker_id_check(uint64_t marker);
+
 /* CONFIGURATION */
 typedef struct cfec_config {
   int modulation;
@@ -102,7 +105,8 @@ typedef struct cfec_tracker_core {
   int faulted;           /* decided state */
   int bad_run;
   int good_run;
-  int pending[2];        /* decisions of groups g-1 and g-2 */
+  int latest_fault;      /* state after the last group that ended */
+  int untaken_fault;     /* any fault after an older group that no set change took */
   int erase;             /* erasure of the quantizer set in force */
   int fault_events;      /* times the core became faulted */
 } cfec_tracker_core_t;
