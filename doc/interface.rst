@@ -277,14 +277,17 @@ apply inside a group changes the thresholds from its first sample on.
 At the strobe that starts group g, for g ≥ 1 and L_(g-1) ≥ 8, the set becomes:
 
 - thresholds from σ²ₑ = (E_(g-2) · F_(g-1)) >> 14, saturated to 16 bits;
-- erasure of every core that was faulted at the end of group g-2 (no core for
-  g = 1).
+- erasure of every core that was faulted at the end of group g-2, or at the
+  end of an earlier group whose fault state no change has taken yet. A change
+  at the strobe of group g takes the fault states of every group up to g-2, so
+  there is no erasure at g = 1.
 
 The factor strobed with a group therefore sets the thresholds of the next
 group, and E lags by two groups. When L_(g-1) < 8 the set does not change at the
 strobe of group g, and F_(g-1) never sets thresholds (it still gives R_(g-1)).
 This is because the tracker needs 8 valid clocks after the end of group g-2 to
-form the new set.
+form the new set. The fault state after group g-2 is then taken by the next
+change, so a core that is faulted for a single group is still erased.
 From ``rst_n`` until the first change, the set is the reset set: σ²ₑ = 256
 (E = 65,536 and a factor of 64) and no erasure. Group 0 and the samples before
 it always use the reset set.
@@ -292,7 +295,8 @@ it always use the reset set.
 For example, with groups of 16 valid clocks, group 5 uses F_4 and E_3 and the
 fault state after group 3. When group 4 has only 5 valid clocks, group 5 keeps
 the set of group 4 (from F_3 and E_2), and group 6 uses F_5 and E_4 if group 5
-has at least 8 valid clocks.
+has at least 8 valid clocks. Group 6 then erases every core that was faulted
+after group 3 or after group 4.
 
 Core faults and BER
 ~~~~~~~~~~~~~~~~~~~
@@ -684,6 +688,9 @@ could start in this clock, counting the bits that differ. A match has at most
 - Lock: every expected start is checked. ``UNLOCK_CNT`` misses in a row return
   to hunt. A single match resets the miss count.
 
+A change of the active modulation or core count sends every aligner back to
+hunt at once.
+
 The frame length is (256 + D·N²/64) / b DP symbols, with b the bits per DP
 symbol of the active modulation and D from the active core count.
 
@@ -692,12 +699,22 @@ boundaries, with a frame-start mark on data clock 0 and the erasure mark of the
 combiner. It decodes the lane marker of every frame. A marker whose check
 field is right gives the frame count, and otherwise the count is the previous
 one plus one. Until the first right check after locking, the lane has no frame
-count and the deskew does not use it. A core ID is accepted after
-``ID_PERSIST`` consecutive frames in lock with a right check and the same ID.
-A frame with a wrong check restarts that run. An accepted ID stays until the
-lane unlocks or a different ID has persisted as long. The core ID and the
-frame count become invalid at unlock. A change of the active modulation or
-core count sends every aligner back to hunt at once.
+count and the deskew does not use it.
+
+The core ID is read from the markers of the frames in lock whose alignment
+word matched. Such a marker counts when its ID field is below 4 and check bits
+48 to 51 are right for bits 0 to 3, that is, check bit 48+k is the complement
+of the XOR of bits k, 16+k and 32+k. Every other marker is skipped, and it
+neither extends nor restarts a run. A core ID is accepted after
+``ID_PERSIST`` counted markers with the same ID, and a counted marker with
+another ID starts a new run of one. An accepted ID stays until the lane
+unlocks or a different ID has been accepted. The core ID and the frame count
+become invalid at unlock.
+
+The ID needs only its own columns of the check because at the 16QAM threshold
+(about 14.7 dB Es/N0) an overhead sign bit sits on an inner level and is wrong
+with a probability of about 7.6e-3. A whole marker is then right in about 62%
+of frames, while its ID columns are right in about 89%.
 
 Deskew and lane reorder
 -----------------------
