@@ -15,6 +15,8 @@ module cfec_cover_aligner
     input logic [      3:0] unlock_count,
     input logic             frame_start,
     input logic             marker_right,
+    input logic             id_readable,
+    input logic [RUN_W-1:0] id_run,
     input logic             locked,
     input logic             core_id_valid,
     input logic             qam,
@@ -50,6 +52,12 @@ module cfec_cover_aligner
   c_bad_marker_in_lock :
   cover property (@(posedge clk) rst_n && frame_start && locked && !marker_right);
 
+  c_id_from_wrong_marker :
+  cover property (@(posedge clk) rst_n && frame_start && locked && id_readable && !marker_right);
+
+  c_id_marker_skipped_in_run :
+  cover property (@(posedge clk) rst_n && frame_start && locked && !id_readable && id_run != '0);
+
   c_core_id_accepted :
   cover property (@(posedge clk) rst_n && core_id_valid && !$past(core_id_valid));
 
@@ -75,6 +83,8 @@ bind cfec_aligner cfec_cover_aligner #(
     .unlock_count    (cfg.unlock_count),
     .frame_start     (frame_start_b),
     .marker_right    (marker_right),
+    .id_readable     (id_readable),
+    .id_run          (id_run),
     .locked          (lane.locked),
     .core_id_valid   (lane.core_id_valid),
     .qam             (qam_3),

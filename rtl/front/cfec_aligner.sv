@@ -1,11 +1,10 @@
 // Frame search, lock and realignment of one core's soft bits.
 module cfec_aligner
   import cfec_pkg::*;
-#(
-    parameter int CORE = 0
-) (
+(
     input logic               clk,
     input logic               rst_n,
+    input logic               core_enable,
           cfec_cfg_if.unit    cfg,
           cfec_soft_if.sink   soft_in,
           cfec_lane_if.source lane
@@ -35,6 +34,7 @@ module cfec_aligner
   localparam int COUNT_LSB = 8;
   localparam int CHECK_W = 16;
   localparam int CHECK_LSB = 48;
+  localparam int ID_COLUMNS = 4;  // check columns that cover the ID field
   localparam int LINE_STAGES = ALIGNER_DEPTH;
 
   typedef logic [COMPONENTS-1:0] symbol_t;
@@ -60,7 +60,7 @@ module cfec_aligner
   logic local_reset;
   logic gated_clk;
 
-  assign core_enabled = cfg.core_enable[CORE];
+  assign core_enabled = core_enable;
   assign core_running = core_enabled || |enable_line;
   assign local_reset  = !rst_n || !core_running;
 
@@ -362,6 +362,7 @@ module cfec_aligner
   symbol_t    [SEARCH_SYMBOLS-1:0]                 marker_candidates;
   symbol_t    [  WORD_SYMBOLS-1:0]                 marker_next;
   logic       [     WORD_BITS-1:0]                 marker;
+  logic                                            marker_matched;
 
   assign marker_words = {hard_bits(word_3), history};
   assign marker_qpsk  = qpsk_window(marker_words);
@@ -397,17 +398,25 @@ module cfec_aligner
     end
     if (frame_found) begin
       marker <= marker_next;
+      marker_matched <= state == HUNT || expected_match;
     end
   end
 
   // MARKER CHECK
+  // The ID is read from markers whose ID columns check, because at the 16QAM
+  // threshold a whole marker is wrong in about a third of the frames.
+  logic [      CHECK_W-1:0] check_columns;
   logic                     marker_right;
+  logic                     id_readable;
   logic [         ID_W-1:0] marker_id;
   logic [COUNT_FIELD_W-1:0] marker_count;
 
+  assign check_columns = marker[CHECK_LSB+:CHECK_W]
+      ^ ~(marker[0+:CHECK_W] ^ marker[CHECK_W+:CHECK_W] ^ marker[2*CHECK_W+:CHECK_W]);
+
   always_ff @(posedge gated_clk) begin
-    marker_right <= marker[CHECK_LSB+:CHECK_W]
-        == ~(marker[0+:CHECK_W] ^ marker[CHECK_W+:CHECK_W] ^ marker[2*CHECK_W+:CHECK_W]);
+    marker_right <= check_columns == '0;
+    id_readable <= marker_matched && check_columns[ID_COLUMNS-1:0] == '0;
     marker_id <= marker[ID_W-1:0];
     marker_count <= marker[COUNT_LSB+:COUNT_FIELD_W];
   end
@@ -467,7 +476,7 @@ module cfec_aligner
   logic             id_usable;
   logic [RUN_W-1:0] id_run_next;
 
-  assign id_usable = marker_right && marker_id < ID_W'(CORES);
+  assign id_usable = id_readable && marker_id < ID_W'(CORES);
   assign id_run_next = id_run != '0 && marker_id == candidate_id ?
       (id_run == '1 ? id_run : id_run + 1'b1) : RUN_W'(1);
 
@@ -502,8 +511,6 @@ module cfec_aligner
             lane.core_id       <= 2'(marker_id);
             lane.core_id_valid <= 1'b1;
           end
-        end else begin
-          id_run <= '0;
         end
       end
     end

@@ -63,6 +63,7 @@ package cfec_aligner_reference_pkg;
     int match_run;
     int miss_run;
     int frame_clock;
+    bit frame_matched;  // the alignment word of the current frame matched
     int frame_count;
     bit count_valid;
     int candidate_id;
@@ -95,6 +96,7 @@ package cfec_aligner_reference_pkg;
       accepted_valid = 0;
       next_candidate = 0;
       lock_clock = -1;
+      frame_matched = 0;
       unlock_words = -1;
       locks_lost = 0;
       frames_emitted = 0;
@@ -160,22 +162,23 @@ package cfec_aligner_reference_pkg;
       record.frame_start = data_clock == 0;
       if (data_clock == 0) begin
         logic [63:0] marker;
+        logic [15:0] columns;
         bit right;
         int id;
         marker = sign_word(frame_clock * span + offset + WORD_SYMBOLS);
-        right = marker[63:48] == ~(marker[15:0] ^ marker[31:16] ^ marker[47:32]);
+        columns = marker[63:48] ^ ~(marker[15:0] ^ marker[31:16] ^ marker[47:32]);
+        right = columns == 0;
         id = marker[3:0];
         frame_count = right ? marker[23:8] : (frame_count + 1) % 65536;
         count_valid = count_valid || right;
-        if (right && id < CORES) begin
+        // Other markers are skipped and leave the run as it is
+        if (frame_matched && columns[3:0] == 0 && id < CORES) begin
           id_run = id_run != 0 && id == candidate_id ? (id_run < 15 ? id_run + 1 : 15) : 1;
           candidate_id = id;
           if (id_run >= id_persist) begin
             accepted_id = id;
             accepted_valid = 1;
           end
-        end else begin
-          id_run = 0;
         end
         frames_emitted++;
       end
@@ -220,6 +223,7 @@ package cfec_aligner_reference_pkg;
           match_run = 1;
           miss_run = 0;
           frame_clock = clock;
+          frame_matched = 1;
           position = 1;
           if (lock_count <= 1) enter_lock(clock);
           else state = CHECK;
@@ -244,6 +248,7 @@ package cfec_aligner_reference_pkg;
           miss_run++;
         end
         frame_clock = clock;
+        frame_matched = hit;
       end else if (state == LOCK && position <= data_clocks(three_core)) begin
         emit(position - 1);
       end

@@ -5,6 +5,9 @@ module cfec_aligner_tb;
   timeunit 1ns; timeprecision 1ps;
 
   localparam int RUNS = 8;
+  localparam int THRESHOLD_RUNS = 8;
+  localparam int THRESHOLD_PPM = 7600;  // sign flips per million at the 16QAM threshold
+  localparam int ABOVE_PPM = 3200;  // and 1 dB above it
   localparam int FRAMES = N >= 128 ? 14 : 24;
   localparam int SETTLE_CYCLES = 20;
   localparam int RESTART_CYCLES = COMBINER_DEPTH + ALIGNER_DEPTH + 2;  // disable outlasts the drain
@@ -13,7 +16,8 @@ module cfec_aligner_tb;
   localparam int RESET_SEGMENTS = 2 * RESET_DELAYS;
   localparam int RESET_FRAMES = RESET_SEGMENTS * 6 + 4;
   localparam int LOCK_SLACK = 2 * (OH_CLOCKS + 1) + 8;  // words by which the design may trail
-  localparam int WATCHDOG_CYCLES = (RUNS * (FRAMES + 4) + RESET_RUNS * RESET_FRAMES)
+  localparam int WATCHDOG_CYCLES = ((RUNS + THRESHOLD_RUNS) * (FRAMES + 4)
+      + RESET_RUNS * RESET_FRAMES)
       * (OH_CLOCKS + DATA_CLOCKS_3) * 2 + 2000;
 
   logic clk;
@@ -24,6 +28,8 @@ module cfec_aligner_tb;
   int   frames_checked;
   int   locks_lost_seen;
   int   design_lock_words;
+  int   run_frames;  // frames emitted in the current run
+  int   id_frames;  // frames up to the first with an accepted ID, or -1
 
   cfec_cfg_if cfg ();
   cfec_soft_if soft_word ();
@@ -34,14 +40,13 @@ module cfec_aligner_tb;
   cfec_lane_if lane ();
 
   // DESIGN
-  cfec_aligner #(
-      .CORE(1)
-  ) u_aligner (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .cfg    (cfg),
-      .soft_in(soft_word),
-      .lane   (lane)
+  cfec_aligner u_aligner (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .core_enable(cfg.core_enable[1]),
+      .cfg        (cfg),
+      .soft_in    (soft_word),
+      .lane       (lane)
   );
 
   initial begin
@@ -90,7 +95,9 @@ module cfec_aligner_tb;
     return marker;
   endfunction
 
-  function automatic void add_frame(bit qam, bit three_core, int tolerance, int id, int count);
+  // Overhead sign bits flip at flip_ppm per million, on top of the drawn errors
+  function automatic void add_frame(bit qam, bit three_core, int tolerance, int id, int count,
+                                    int flip_ppm);
     logic [63:0] alignment;
     logic [63:0] marker;
     int bits_per_symbol;
@@ -104,7 +111,7 @@ module cfec_aligner_tb;
 
     // Alignment word errors below, at and above the tolerance
     alignment = ALIGNMENT_WORD;
-    case ($urandom_range(
+    case (flip_ppm > 0 ? 19 : $urandom_range(
         19
     ))
       0, 1: errors_wanted = $urandom_range(tolerance);
@@ -117,8 +124,29 @@ module cfec_aligner_tb;
       alignment[position] = !alignment[position];
     end
 
+    // Marker errors anywhere, in the ID columns, outside them, and two in one
+    // ID column, which no check can see
     marker = make_marker(id, qam, three_core, count);
-    if ($urandom_range(9) == 0) marker[$urandom_range(63)] ^= 1'b1;
+    case (flip_ppm > 0 ? 19 : $urandom_range(
+        19
+    ))
+      0, 1: marker[$urandom_range(63)] ^= 1'b1;
+      2: marker[16*$urandom_range(3)+$urandom_range(3)] ^= 1'b1;
+      3: marker[16*$urandom_range(3)+$urandom_range(4, 15)] ^= 1'b1;
+      4: begin
+        int column;
+        int first_row;
+        column = $urandom_range(3);
+        first_row = $urandom_range(2);
+        marker[16*first_row+column] ^= 1'b1;
+        marker[16*$urandom_range(first_row + 1, 3)+column] ^= 1'b1;
+      end
+      default: ;
+    endcase
+    for (int position = 0; position < 64; position++) begin
+      if ($urandom_range(999_999) < flip_ppm) alignment[position] ^= 1'b1;
+      if ($urandom_range(999_999) < flip_ppm) marker[position] ^= 1'b1;
+    end
 
     for (int symbol = 0; symbol < frame_symbols; symbol++) begin
       symbol_t value;
@@ -137,7 +165,8 @@ module cfec_aligner_tb;
     end
   endfunction
 
-  function automatic void build_stream(bit qam, bit three_core, int tolerance, int frames);
+  function automatic void build_stream(bit qam, bit three_core, int tolerance, int frames,
+                                       int flip_ppm);
     int id;
     int count;
     int span;
@@ -150,7 +179,7 @@ module cfec_aligner_tb;
     for (int frame = 0; frame < frames; frame++) begin
       int frame_id;
       frame_id = id;
-      case ($urandom_range(
+      case (flip_ppm > 0 ? 29 : $urandom_range(
           29
       ))
         0: id = $urandom_range(CORES - 1);
@@ -159,12 +188,12 @@ module cfec_aligner_tb;
         default: ;
       endcase
       // A slip moves the frame by a few symbols
-      if ($urandom_range(24) == 0) begin
+      if (flip_ppm == 0 && $urandom_range(24) == 0) begin
         if ($urandom_range(1)) repeat ($urandom_range(1, span)) stream.push_back(random_symbol());
         else repeat ($urandom_range(1, span)) void'(stream.pop_back());
       end
       word_starts.push_back(stream.size());
-      add_frame(qam, three_core, tolerance, frame_id, count);
+      add_frame(qam, three_core, tolerance, frame_id, count, flip_ppm);
       count = (count + 1) % 65536;
     end
     while (stream.size() % span != 0) stream.push_back(random_symbol());
@@ -208,6 +237,8 @@ module cfec_aligner_tb;
       end
       if (record.frame_start) begin
         frames_checked++;
+        run_frames++;
+        if (id_frames < 0 && lane.core_id_valid) id_frames = run_frames;
         if (lane.frame_count != 16'(record.frame_count) || lane.count_valid != record.count_valid)
         begin
           fail($sformatf(
@@ -251,7 +282,7 @@ module cfec_aligner_tb;
     cfg.lock_count = 4'(reference.lock_count);
     cfg.unlock_count = 4'(reference.unlock_count);
     cfg.id_persist = 4'(reference.id_persist);
-    build_stream(qam, three_core, reference.tolerance, FRAMES);
+    build_stream(qam, three_core, reference.tolerance, FRAMES, 0);
     clocks = stream.size() / symbols_per_clock(qam);
     locks_lost_seen = 0;
 
@@ -309,6 +340,71 @@ module cfec_aligner_tb;
         index, qam ? "16QAM" : "QPSK", three_core ? 3 : 4, reference.tolerance,
         reference.lock_count, reference.unlock_count, reference.id_persist,
         reference.frames_emitted, reference.locks_lost);
+  endtask
+
+  // CORE ID AT THE 16QAM THRESHOLD
+  // Overhead sign bits flip as on the inner 16QAM levels at the threshold and
+  // 1 dB above it, with the default settings. Every run must accept its ID.
+  int threshold_frames;
+  int threshold_accepted;
+
+  task automatic threshold_run(int index);
+    int clocks;
+    int flip_ppm;
+    flip_ppm = index % 2 == 0 ? THRESHOLD_PPM : ABOVE_PPM;
+    reference.restart();
+    reference.qam = 1'b1;
+    reference.three_core = 1'b0;
+    reference.tolerance = 6;
+    reference.lock_count = 3;
+    reference.unlock_count = 4;
+    reference.id_persist = 3;
+    cfg.modulation = MOD_16QAM;
+    cfg.three_core = 1'b0;
+    cfg.aw_tolerance = 6'd6;
+    cfg.lock_count = 4'd3;
+    cfg.unlock_count = 4'd4;
+    cfg.id_persist = 4'd3;
+    build_stream(1'b1, 1'b0, 6, FRAMES, flip_ppm);
+    clocks = stream.size() / symbols_per_clock(1'b1);
+
+    @(negedge clk);
+    check_lane();
+    rst_n = 1'b0;
+    soft_word.valid = 1'b0;
+    repeat (RESTART_CYCLES) begin
+      @(negedge clk);
+      check_lane();
+    end
+    reference.expected.delete();
+    rst_n = 1'b1;
+    run_frames = 0;
+    id_frames = -1;
+
+    for (int clock = 0; clock < clocks; clock++) begin
+      @(negedge clk);
+      check_lane();
+      drive_word(1'b1, clock);
+    end
+    @(negedge clk);
+    check_lane();
+    soft_word.valid = 1'b0;
+    repeat (SETTLE_CYCLES) begin
+      @(negedge clk);
+      check_lane();
+    end
+    if (reference.expected.size() != 0) begin
+      fail($sformatf("threshold run %0d: %0d data clocks never came", index,
+                     reference.expected.size()));
+    end
+    if (id_frames < 0) begin
+      fail($sformatf("threshold run %0d: no core ID accepted in %0d frames", index, run_frames));
+    end else begin
+      threshold_frames += id_frames;
+      threshold_accepted++;
+    end
+    $display("threshold run %0d: %0d flips per million, ID accepted at frame %0d of %0d", index,
+             flip_ppm, id_frames, run_frames);
   endtask
 
   // MID-TRAFFIC RESETS
@@ -376,7 +472,7 @@ module cfec_aligner_tb;
     cfg.lock_count = 4'(reference.lock_count);
     cfg.unlock_count = 4'(reference.unlock_count);
     cfg.id_persist = 4'(reference.id_persist);
-    build_stream(qam, three_core, reference.tolerance, RESET_FRAMES);
+    build_stream(qam, three_core, reference.tolerance, RESET_FRAMES, 0);
     clocks = stream.size() / span;
     locks_lost_seen = 0;
     cut_unlocks = 0;
@@ -510,6 +606,13 @@ module cfec_aligner_tb;
 
     for (int index = 0; index < RUNS; index++) run(index);
     for (int index = 0; index < RESET_RUNS; index++) reset_run(index);
+    threshold_frames = 0;
+    threshold_accepted = 0;
+    for (int index = 0; index < THRESHOLD_RUNS; index++) threshold_run(index);
+    if (threshold_accepted != 0) begin
+      $display("core ID accepted after %.1f frames on average near the 16QAM threshold",
+               real'(threshold_frames) / threshold_accepted);
+    end
 
     $display("aligner test: %0d data clocks and %0d frames checked, %0d errors", words_checked,
              frames_checked, errors);
