@@ -76,27 +76,25 @@ module cfec_top
   for (genvar core = 0; core < CORES; core++) begin : g_core
     localparam int FIRST_BIT = core * LANES * SAMPLE_W;
 
-    cfec_combiner #(
-        .CORE(core)
-    ) u_combiner (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .in_valid(in_valid),
-        .in_i    (in_i[FIRST_BIT+:LANES*SAMPLE_W]),
-        .in_q    (in_q[FIRST_BIT+:LANES*SAMPLE_W]),
-        .quant   (quant[core]),
-        .cfg     (cfg),
-        .soft_out(core_soft[core])
+    cfec_combiner u_combiner (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .core_enable(cfg.core_enable[core]),
+        .in_valid   (in_valid),
+        .in_i       (in_i[FIRST_BIT+:LANES*SAMPLE_W]),
+        .in_q       (in_q[FIRST_BIT+:LANES*SAMPLE_W]),
+        .quant      (quant[core]),
+        .cfg        (cfg),
+        .soft_out   (core_soft[core])
     );
 
-    cfec_aligner #(
-        .CORE(core)
-    ) u_aligner (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .cfg    (cfg),
-        .soft_in(core_soft[core]),
-        .lane   (lanes[core])
+    cfec_aligner u_aligner (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .core_enable(cfg.core_enable[core]),
+        .cfg        (cfg),
+        .soft_in    (core_soft[core]),
+        .lane       (lanes[core])
     );
 
     assign status.lane_locked[core] = lanes[core].locked;

@@ -1,9 +1,7 @@
 // Assertions bound into every engine bank.
 module cfec_engine_bank_checker
   import cfec_pkg::*;
-#(
-    parameter int BANK = 0
-) (
+(
     input logic                           clk,
     input logic                           rst_n,
     input logic                           clock_enable,
@@ -41,28 +39,28 @@ module cfec_engine_bank_checker
   a_read_gate_open :
   assert property (@(posedge clk) disable iff (!started || !rst_n)
     advance && bank_read |-> clock_enable)
-  else $error("bank %0d read while its clock enable is low", BANK);
+  else $error("%m: read while its clock enable is low");
 
   a_busy_gate_open :
   assert property (@(posedge clk) disable iff (!started || !rst_n) pipeline_busy |-> gate_enable)
-  else $error("bank %0d clock gated with a decode in flight", BANK);
+  else $error("%m: clock gated with a decode in flight");
 
   a_controls_known :
   assert property (@(posedge clk) disable iff (!started || !rst_n) !$isunknown(
       {clock_enable, advance, bank_read, candidate_valid, candidate_decoded, candidate_flip_valid}
   ))
-  else $error("bank %0d control signal unknown", BANK);
+  else $error("%m: control signal unknown");
 
   // LANES AND TAGS
   a_lanes_follow_tags :
   assert property (@(posedge clk) disable iff (!started || !rst_n)
     engine_valid == {ENGINE_LANES{tag_valid_last}})
-  else $error("bank %0d engine valids differ from the tag pipeline", BANK);
+  else $error("%m: engine valids differ from the tag pipeline");
 
   a_lanes_follow_activity :
   assert property (@(posedge clk) disable iff (!started || !rst_n)
     engine_decoded == lane_active_last)
-  else $error("bank %0d engine decodes differ from the lane activity", BANK);
+  else $error("%m: engine decodes differ from the lane activity");
 
   a_quiet_between_slots :
   assert property (@(posedge clk) disable iff (!started || !rst_n) !advance |=> $stable(
@@ -74,12 +72,12 @@ module cfec_engine_bank_checker
   ) && $stable(
       output_valid
   ))
-  else $error("bank %0d candidates moved on a clock without advance", BANK);
+  else $error("%m: candidates moved on a clock without advance");
 
   a_decoded_with_read :
   assert property (@(posedge clk) disable iff (!started || !rst_n)
     |candidate_decoded |-> output_valid)
-  else $error("bank %0d lane decoded without a read", BANK);
+  else $error("%m: lane decoded without a read");
 
   // CANDIDATES
   for (genvar lane = 0; lane < ENGINE_LANES; lane++) begin : g_lane
@@ -97,29 +95,29 @@ module cfec_engine_bank_checker
     a_accept_is_decode :
     assert property (@(posedge clk) disable iff (!started || !rst_n)
       engine_accept[lane] |-> engine_decoded[lane] && engine_flip_valid[lane] != 2'b00)
-    else $error("bank %0d lane %0d accepted without a flip", BANK, lane);
+    else $error("%m: lane %0d accepted without a flip", lane);
 
     a_flips_packed :
     assert property (@(posedge clk) disable iff (!started || !rst_n)
       candidate_flip_valid[lane] inside {2'b00, 2'b01, 2'b11})
-    else $error("bank %0d lane %0d flip valids not packed from flip 0", BANK, lane);
+    else $error("%m: lane %0d flip valids not packed from flip 0", lane);
 
     a_flips_ordered :
     assert property (@(posedge clk) disable iff (!started || !rst_n)
       candidate_flip_valid[lane] == 2'b11
       |-> candidate_position[lane][0] < candidate_position[lane][1])
-    else $error("bank %0d lane %0d flips out of order", BANK, lane);
+    else $error("%m: lane %0d flips out of order", lane);
 
     a_flips_in_codeword :
     assert property (@(posedge clk) disable iff (!started || !rst_n)
       candidate_flip_valid[lane][0] |-> candidate_position[lane][0] < pos_t'(CW_LEN)
                                         && candidate_position[lane][1] < pos_t'(CW_LEN))
-    else $error("bank %0d lane %0d flip beyond the codeword", BANK, lane);
+    else $error("%m: lane %0d flip beyond the codeword", lane);
 
     a_candidate_has_flips :
     assert property (@(posedge clk) disable iff (!started || !rst_n)
       candidate_valid[lane] == (candidate_flip_valid[lane] != 2'b00))
-    else $error("bank %0d lane %0d candidate valid and flips disagree", BANK, lane);
+    else $error("%m: lane %0d candidate valid and flips disagree", lane);
 
     // A marked flip rejects the decode, an unmarked one keeps it
     a_reliability_rule :
@@ -128,20 +126,18 @@ module cfec_engine_bank_checker
                   == $past(
         engine_accept[lane] && !(|(engine_flip_valid[lane] & marked))
     ))
-    else $error("bank %0d lane %0d reliability rule broken", BANK, lane);
+    else $error("%m: lane %0d reliability rule broken", lane);
   end
 
 endmodule
 
-bind cfec_engine_bank cfec_engine_bank_checker #(
-    .BANK(BANK)
-) u_checker (
+bind cfec_engine_bank cfec_engine_bank_checker u_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
     .clock_enable        (clock_enable),
     .gate_enable         (gate_enable),
     .advance             (issue.advance),
-    .bank_read           (issue.bank_read[BANK]),
+    .bank_read           (bank_read),
     .pipeline_busy       (pipeline_busy),
     .tag_valid_last      (tag_valid[ENGINE_LATENCY-1]),
     .output_valid        (output_valid),
@@ -151,8 +147,8 @@ bind cfec_engine_bank cfec_engine_bank_checker #(
     .engine_accept       (engine_accept),
     .engine_flip_valid   (engine_flip_valid),
     .engine_position     (engine_position),
-    .row_marks           (rel.row_marks[BANK]),
-    .col_marks           (rel.col_marks[BANK]),
+    .row_marks           (row_marks),
+    .col_marks           (col_marks),
     .candidate_valid     (candidates.valid),
     .candidate_decoded   (candidates.decoded),
     .candidate_flip_valid(candidates.flip_valid),

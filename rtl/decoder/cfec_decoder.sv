@@ -68,15 +68,15 @@ module cfec_decoder
 
   // ENGINES
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    cfec_engine_bank #(
-        .BANK(bank)
-    ) u_bank (
+    cfec_engine_bank u_bank (
         .clk         (clk),
         .rst_n       (rst_n),
         .clock_enable(bank_clock_enable[bank]),
         .issue       (issue),
+        .bank_read   (issue.bank_read[bank]),
         .syndromes   (read_syndromes[bank]),
-        .rel         (rel),
+        .row_marks   (rel.row_marks[bank]),
+        .col_marks   (rel.col_marks[bank]),
         .candidates  (candidates[bank])
     );
   end

@@ -2,16 +2,16 @@
 module cfec_engine_bank
   import cfec_pkg::*;
   import cfec_gf_pkg::*;
-#(
-    parameter int BANK = 0
-) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     clock_enable,
-          cfec_issue_if.follower                    issue,
-    input synd_t                 [ENGINE_LANES-1:0] syndromes,
-          cfec_rel_if.bank                          rel,
-          cfec_candidate_if.bank                    candidates
+(
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            clock_enable,
+          cfec_issue_if.follower                           issue,
+    input logic                                            bank_read,
+    input synd_t                 [ENGINE_LANES-1:0]        syndromes,
+    input logic                  [ENGINE_LANES-1:0][N-1:0] row_marks,
+    input logic                  [ENGINE_LANES-1:0][N-1:0] col_marks,
+          cfec_candidate_if.bank                           candidates
 );
 
   localparam int TAG_STAGES = ENGINE_LATENCY;  // syndrome sample to engine output
@@ -53,12 +53,12 @@ module cfec_engine_bank
     if (!rst_n) begin
       read_valid <= 1'b0;
     end else if (issue.advance) begin
-      read_valid <= issue.bank_read[BANK];
+      read_valid <= bank_read;
     end
   end
 
   always_ff @(posedge bank_clk) begin
-    if (issue.advance && issue.bank_read[BANK]) begin
+    if (issue.advance && bank_read) begin
       read_tag.tile <= issue.tile;
       read_tag.slot_index <= issue.slot_index;
     end
@@ -148,9 +148,9 @@ module cfec_engine_bank
         logic [COLUMN_W-1:0] offset;
         offset = engine_position[lane][flip][COLUMN_W-1:0];
         if (engine_position[lane][flip][COLUMN_W]) begin
-          flip_marked[lane][flip] = rel.row_marks[BANK][lane][offset];
+          flip_marked[lane][flip] = row_marks[lane][offset];
         end else begin
-          flip_marked[lane][flip] = rel.col_marks[BANK][lane][offset];
+          flip_marked[lane][flip] = col_marks[lane][offset];
         end
       end
       rejected[lane] = |(engine_flip_valid[lane] & flip_marked[lane]);

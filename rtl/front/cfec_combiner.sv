@@ -1,11 +1,10 @@
 // Max-log demapper and 3-bit quantizer of one core.
 module cfec_combiner
   import cfec_pkg::*;
-#(
-    parameter int CORE = 0
-) (
+(
     input logic                                    clk,
     input logic                                    rst_n,
+    input logic                                    core_enable,
     input logic                                    in_valid,
     input logic               [LANES*SAMPLE_W-1:0] in_i,
     input logic               [LANES*SAMPLE_W-1:0] in_q,
@@ -31,7 +30,7 @@ module cfec_combiner
   logic [DRAIN_W-1:0] drain_count;
   logic               gated_clk;
 
-  assign core_enabled = cfg.core_enable[CORE];
+  assign core_enabled = core_enable;
   assign clock_enable = core_enabled || drain_count != '0 || !rst_n;
 
   always_ff @(posedge clk) begin

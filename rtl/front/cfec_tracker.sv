@@ -364,7 +364,6 @@ module cfec_tracker
   logic [TRIBS-1:0][EWMA_W-1:0] ewma_previous;
   logic [TAG_W-1:0]             latest_tag;
   logic [CORES-1:0]             fault_latest;
-  logic [CORES-1:0]             fault_previous;
   logic [CORES-1:0][ RUN_W-1:0] bad_run;
   logic [CORES-1:0][ RUN_W-1:0] good_run;
   logic [TRIBS-1:0][EWMA_W-1:0] ewma_next;
@@ -418,24 +417,22 @@ module cfec_tracker
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ewma_latest    <= {TRIBS{EWMA_RESET}};
-      ewma_previous  <= {TRIBS{EWMA_RESET}};
-      latest_tag     <= TAG_BEFORE_FIRST;
-      fault_latest   <= '0;
-      fault_previous <= '0;
-      bad_run        <= '0;
-      good_run       <= '0;
-      fault_entered  <= '0;
+      ewma_latest   <= {TRIBS{EWMA_RESET}};
+      ewma_previous <= {TRIBS{EWMA_RESET}};
+      latest_tag    <= TAG_BEFORE_FIRST;
+      fault_latest  <= '0;
+      bad_run       <= '0;
+      good_run      <= '0;
+      fault_entered <= '0;
     end else begin
       fault_entered <= close_5 ? entered_next : '0;
       if (close_5) begin
-        ewma_previous  <= ewma_latest;
-        ewma_latest    <= ewma_next;
-        latest_tag     <= close_tag_5;
-        fault_previous <= fault_latest;
-        fault_latest   <= fault_next;
-        bad_run        <= bad_run_next;
-        good_run       <= good_run_next;
+        ewma_previous <= ewma_latest;
+        ewma_latest   <= ewma_next;
+        latest_tag    <= close_tag_5;
+        fault_latest  <= fault_next;
+        bad_run       <= bad_run_next;
+        good_run      <= good_run_next;
       end
     end
   end
@@ -459,10 +456,8 @@ module cfec_tracker
   logic [SET_COUNT_W-1:0]                                   valid_since_strobe;
   logic                                                     set_load;
   logic                                                     use_previous;
-  logic [      CORES-1:0]                                   effective_erase;
   logic [      TRIBS-1:0][         EWMA_W+FACTOR_SPLIT-1:0] effective_low;
   logic [      TRIBS-1:0][EWMA_W+FACTOR_W-FACTOR_SPLIT-1:0] effective_high;
-  logic [      CORES-1:0]                                   next_erase;
   logic [      TRIBS-1:0][                       VAR_W-1:0] next_sigma;
 
   always_ff @(posedge clk) begin
@@ -491,9 +486,37 @@ module cfec_tracker
   // before it is the previous one
   assign use_previous = latest_tag == next_tag - 1'b1;
 
+  // PENDING FAULTS
+  // A set that a short group holds back must still erase the cores faulted in
+  // the groups it skipped, so fault states are ORed until a set takes them.
+  // The union up to the latest group and up to the one before are kept for
+  // the same reason as the two EWMA states.
+  logic [CORES-1:0] pending_latest;
+  logic [CORES-1:0] pending_previous;
+  logic [CORES-1:0] pending_taken;
+
+  assign pending_taken = use_previous ? pending_previous : pending_latest;
+
   always_ff @(posedge clk) begin
-    effective_erase <= use_previous ? fault_previous : fault_latest;
-    next_erase <= effective_erase;
+    if (!rst_n) begin
+      pending_latest   <= '0;
+      pending_previous <= '0;
+    end else if (set_load) begin
+      pending_previous <= '0;
+      if (use_previous) begin
+        pending_latest <= fault_latest;
+      end else if (close_5) begin
+        pending_latest <= fault_next;
+      end else begin
+        pending_latest <= '0;
+      end
+    end else if (close_5) begin
+      pending_previous <= pending_latest;
+      pending_latest   <= pending_latest | fault_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     for (int trib = 0; trib < TRIBS; trib++) begin
       logic [EWMA_W-1:0] ewma;
       logic [FACTOR_W-1:0] factor;
@@ -564,7 +587,7 @@ module cfec_tracker
         qam_outer_threshold[trib] <= reference_thresholds(next_sigma[trib], 4);
         qam_sign_threshold[trib]  <= sign_thresholds(next_sigma[trib]);
       end
-      erase <= next_erase;
+      erase <= pending_taken;
     end
   end
 

@@ -247,7 +247,7 @@ package cfec_aligner_reference_pkg;
         end else begin
           miss_run++;
         end
-        frame_clock = clock;
+        frame_clock   = clock;
         frame_matched = hit;
       end else if (state == LOCK && position <= data_clocks(three_core)) begin
         emit(position - 1);

@@ -139,7 +139,7 @@ module cfec_aligner_tb;
         column = $urandom_range(3);
         first_row = $urandom_range(2);
         marker[16*first_row+column] ^= 1'b1;
-        marker[16*$urandom_range(first_row + 1, 3)+column] ^= 1'b1;
+        marker[16*$urandom_range(first_row+1, 3)+column] ^= 1'b1;
       end
       default: ;
     endcase
@@ -394,8 +394,8 @@ module cfec_aligner_tb;
       check_lane();
     end
     if (reference.expected.size() != 0) begin
-      fail($sformatf("threshold run %0d: %0d data clocks never came", index,
-                     reference.expected.size()));
+      fail($sformatf(
+           "threshold run %0d: %0d data clocks never came", index, reference.expected.size()));
     end
     if (id_frames < 0) begin
       fail($sformatf("threshold run %0d: no core ID accepted in %0d frames", index, run_frames));
@@ -606,7 +606,7 @@ module cfec_aligner_tb;
 
     for (int index = 0; index < RUNS; index++) run(index);
     for (int index = 0; index < RESET_RUNS; index++) reset_run(index);
-    threshold_frames = 0;
+    threshold_frames   = 0;
     threshold_accepted = 0;
     for (int index = 0; index < THRESHOLD_RUNS; index++) threshold_run(index);
     if (threshold_accepted != 0) begin

@@ -5,10 +5,13 @@ module cfec_combiner_tb;
   timeunit 1ns; timeprecision 1ps;
 
   localparam int PHASES = 6;
+  localparam int SHORT_PHASES = 4;  // one core bad for one group, then short groups
+  localparam int SHORT_GROUPS = 14;
   localparam int PHASE_CYCLES = N >= 128 ? 1500 : 4000;
   localparam int RESET_CYCLES = 3;
   localparam int SETTLE_CYCLES = 40;
-  localparam longint WATCHDOG_CYCLES = PHASES * (PHASE_CYCLES + SETTLE_CYCLES + 20) + 1000;
+  localparam longint WATCHDOG_CYCLES = PHASES * (PHASE_CYCLES + SETTLE_CYCLES + 20)
+      + SHORT_PHASES * (SHORT_GROUPS * 16 + SETTLE_CYCLES + 20) + 1000;
   localparam int LATENCY = COMBINER_DEPTH;
   localparam int PORT_W = LANES * SAMPLE_W;
 
@@ -56,17 +59,16 @@ module cfec_combiner_tb;
   );
 
   for (genvar core = 0; core < CORES; core++) begin : g_core
-    cfec_combiner #(
-        .CORE(core)
-    ) u_combiner (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .in_valid(in_valid),
-        .in_i    (in_i[core*PORT_W+:PORT_W]),
-        .in_q    (in_q[core*PORT_W+:PORT_W]),
-        .quant   (quant[core]),
-        .cfg     (cfg),
-        .soft_out(soft_word[core])
+    cfec_combiner u_combiner (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .core_enable(cfg.core_enable[core]),
+        .in_valid   (in_valid),
+        .in_i       (in_i[core*PORT_W+:PORT_W]),
+        .in_q       (in_q[core*PORT_W+:PORT_W]),
+        .quant      (quant[core]),
+        .cfg        (cfg),
+        .soft_out   (soft_word[core])
     );
 
     assign out_valid[core]  = soft_word[core].valid;
@@ -96,6 +98,12 @@ module cfec_combiner_tb;
   int             factor             [TRIBS];
   int             sample_i           [CORES] [LANES];
   int             sample_q           [CORES] [LANES];
+  int             erased_words       [CORES];
+  int             valid_percent;
+  bit             fixed_groups;
+  int             bad_core;
+  int             bad_group;
+  int             short_groups;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -134,6 +142,7 @@ module cfec_combiner_tb;
       word = reference.expected[core].pop_front();
       words_checked++;
       erased_checked += word.erased;
+      erased_words[core] += word.erased;
       if (cycle - word.cycle != LATENCY) begin
         fail($sformatf(
              "core %0d word of cycle %0d came out after %0d clocks, expected %0d",
@@ -237,24 +246,31 @@ module cfec_combiner_tb;
   task automatic drive_clock(bit traffic, bit qam);
     bit valid;
     bit strobe;
-    valid  = traffic && $urandom_range(99) < 85;
+    int group;
+    valid  = traffic && $urandom_range(99) < valid_percent;
     strobe = 1'b0;
     if (valid) begin
       if (valid_since_strobe >= group_target) begin
         strobe = 1'b1;
         valid_since_strobe = 0;
-        case ($urandom_range(
-            9
-        ))
-          0: group_target = $urandom_range(1, 15);
-          1: group_target = $urandom_range(17, 22);
-          2: group_target = $urandom_range(1, 3);
-          3: group_target = $urandom_range(7, 8);
-          default: group_target = 16;
-        endcase
+        if (fixed_groups) begin
+          group_target = reference.group_number > bad_group
+              && reference.group_number <= bad_group + short_groups ? 5 : 16;
+        end else begin
+          case ($urandom_range(
+              9
+          ))
+            0: group_target = $urandom_range(1, 15);
+            1: group_target = $urandom_range(17, 22);
+            2: group_target = $urandom_range(1, 3);
+            3: group_target = $urandom_range(7, 8);
+            default: group_target = 16;
+          endcase
+        end
       end
       valid_since_strobe++;
     end
+    group = strobe ? reference.group_number : reference.group_number - 1;
 
     for (int trib = 0; trib < TRIBS; trib++) begin
       factor[trib] = $urandom_range(99) < 10 ? $urandom_range(20) : $urandom_range(24, 160);
@@ -262,7 +278,7 @@ module cfec_combiner_tb;
     end
     for (int core = 0; core < CORES; core++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        if (cycle < dead_until[core]) begin
+        if (cycle < dead_until[core] || (core == bad_core && group == bad_group)) begin
           sample_i[core][lane] = clip(gaussian(1));
           sample_q[core][lane] = clip(gaussian(1));
         end else if (qam && lane % LANES_PER_POL >= LANES_PER_POL / 2) begin
@@ -300,12 +316,66 @@ module cfec_combiner_tb;
     cfg.core_enable = '1;
     valid_since_strobe = 0;
     group_target = 16;
+    valid_percent = 85;
+    fixed_groups = 1'b0;
+    bad_core = -1;
+    bad_group = -1;
+    short_groups = 0;
     for (int core = 0; core < CORES; core++) begin
       noise_sigma[core] = $urandom_range(3, 14);
       dead_until[core] = 0;
       entered_seen[core] = 0;
       entered_expected[core] = 0;
+      erased_words[core] = 0;
     end
+  endtask
+
+  // A core bad in one group only, with FAULT_EXIT at 1, is faulted after that
+  // group and good again after the next. When the next group is short, the set
+  // that skips it must still erase the core for a group.
+  task automatic short_group_phase(int phase);
+    start_phase(phase);
+    reference.fault_level = 2048;
+    reference.fault_enter = 1;
+    reference.fault_exit = 1;
+    cfg.fault_level = 16'd2048;
+    cfg.fault_enter = 8'd1;
+    cfg.fault_exit = 8'd1;
+    cfg.modulation = MOD_QPSK;
+    valid_percent = 100;
+    fixed_groups = 1'b1;
+    bad_core = $urandom_range(CORES - 1);
+    bad_group = 4 + $urandom_range(2);
+    short_groups = 1 + phase % 2;
+    for (int core = 0; core < CORES; core++) noise_sigma[core] = 8;
+    repeat (RESET_CYCLES) begin
+      @(negedge clk);
+      drive_clock(1'b1, 1'b0);
+    end
+    while (reference.group_number < SHORT_GROUPS) begin
+      @(negedge clk);
+      check_outputs();
+      rst_n = 1'b1;
+      drive_clock(1'b1, 1'b0);
+    end
+    repeat (SETTLE_CYCLES) begin
+      @(negedge clk);
+      check_outputs();
+      drive_clock(1'b0, 1'b0);
+    end
+    check_settled(phase);
+    if (erased_words[bad_core] < 16) begin
+      fail($sformatf(
+           "short-group phase %0d: core %0d bad in group %0d only, %0d words erased, expected a group",
+           phase,
+           bad_core,
+           bad_group,
+           erased_words[bad_core]
+           ));
+    end
+    $display("short-group phase %0d: core %0d bad in group %0d, %0d short groups, %0d words erased",
+             phase, bad_core, bad_group, short_groups, erased_words[bad_core]);
+    bad_core = -1;
   endtask
 
   initial begin
@@ -374,6 +444,12 @@ module cfec_combiner_tb;
         drive_clock(1'b0, qam);
       end
       check_settled(phase);
+    end
+
+    for (int phase = 0; phase < SHORT_PHASES; phase++) begin
+      @(negedge clk);
+      check_outputs();
+      short_group_phase(phase);
     end
 
     $display("combiner test: %0d words (%0d erased), %0d groups, %0d fault entries, %0d errors",

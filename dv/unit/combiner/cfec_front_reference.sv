@@ -48,6 +48,7 @@ package cfec_front_reference_pkg;
     int unsigned group_values;
     int group_factor[TRIBS];
     int latest_length;
+    int taken;  // latest group whose fault state a set has taken
 
     // State after every closed group, by group number
     longint ewma_after[$][TRIBS];
@@ -73,6 +74,7 @@ package cfec_front_reference_pkg;
       group_clocks = 0;
       group_number = 0;
       latest_length = 0;
+      taken = -1;
       ewma_after.delete();
       fault_after.delete();
       closed.delete();
@@ -119,7 +121,12 @@ package cfec_front_reference_pkg;
               (reference[level] >> 1) + 32;
         end
       end
-      set.erase = group >= 2 ? fault_after[group-2] : '0;
+      // Fault states of groups that no earlier set took count as well
+      set.erase = '0;
+      for (int closed_group = taken + 1; closed_group <= group - 2; closed_group++) begin
+        set.erase |= fault_after[closed_group];
+      end
+      if (group - 2 > taken) taken = group - 2;
       return set;
     endfunction
 

@@ -37,27 +37,27 @@ module cfec_engine_bank_tb;
   cfec_rel_if rel ();
   cfec_candidate_if candidates[TESTED] ();
 
-  cfec_engine_bank #(
-      .BANK(TESTED_BANK[0])
-  ) u_bank_first (
+  cfec_engine_bank u_bank_first (
       .clk         (clk),
       .rst_n       (rst_n),
       .clock_enable(clock_enable[0]),
       .issue       (issue.follower),
+      .bank_read   (issue.bank_read[TESTED_BANK[0]]),
       .syndromes   (syndromes[0]),
-      .rel         (rel.bank),
+      .row_marks   (rel.row_marks[TESTED_BANK[0]]),
+      .col_marks   (rel.col_marks[TESTED_BANK[0]]),
       .candidates  (candidates[0].bank)
   );
 
-  cfec_engine_bank #(
-      .BANK(TESTED_BANK[1])
-  ) u_bank_last (
+  cfec_engine_bank u_bank_last (
       .clk         (clk),
       .rst_n       (rst_n),
       .clock_enable(clock_enable[1]),
       .issue       (issue.follower),
+      .bank_read   (issue.bank_read[TESTED_BANK[1]]),
       .syndromes   (syndromes[1]),
-      .rel         (rel.bank),
+      .row_marks   (rel.row_marks[TESTED_BANK[1]]),
+      .col_marks   (rel.col_marks[TESTED_BANK[1]]),
       .candidates  (candidates[1].bank)
   );
 
