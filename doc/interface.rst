@@ -886,7 +886,8 @@ The front end is 8 clocks deep from the sample ports to the deskew read side
 (2 clocks in the combiner, 5 in the aligner and 1 at the buffer write). These
 are clocks, idle ones included, because every stage is a register. A read-side
 frame boundary is the clock in which the read side takes the last valid clock
-of a frame. When the samples of that valid clock entered in clock e, the load
+of a frame, the one before the read time of the next frame. When the samples of
+that valid clock entered in clock e, the load
 is in clock e+8 and the new set governs the words that enter from clock e+9 on.
 For example, when the last valid clock of a frame entered in clock 1000, the
 set loaded at the boundary after it governs the words from clock 1009, whether
@@ -901,15 +902,16 @@ when that word entered under the same settings. With the ports skewed by part
 of a clock, a data clock whose symbols entered partly before and partly after
 the load is therefore never written, and it is substituted in the frame being
 read like any data clock that an unlocked lane did not write (see Deskew and
-lane reorder). Lanes relock, the blocks in between are flagged, and the decoder
-never stops.
+lane reorder). Every data clock that is written was demapped with one set.
+Lanes relock, the blocks in between are flagged, and the decoder never stops.
 
 A core with its ``CORE_EN`` bit clear is stopped: its combiner, aligner and
 deskew write side are clock-gated and it takes no part in core-ID checks.
 It leaves the core-ID checks in the clock after the load, but the samples it
 took before the load still pass through its aligner and are written, because
-they keep the settings they entered with. With three enabled cores the block
-runs in three-core mode.
+they keep the settings they entered with. Once those samples have left, the
+aligner of a stopped core is held in reset, so a core that is enabled again
+starts in hunt. With three enabled cores the block runs in three-core mode.
 
 Registers
 ---------
