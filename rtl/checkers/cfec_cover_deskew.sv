@@ -24,7 +24,13 @@ module cfec_cover_deskew
     input logic        [ CORES-1:0]      id_alarm,
     input logic                          out_frame_start,
     input logic        [ CORES-1:0]      out_substituted,
-    input logic                          out_three_core
+    input logic                          out_three_core,
+    input logic                          frame_boundary,
+    input logic                          synced,
+    input logic        [ CORES-1:0]      sample_enable,
+    input logic        [ CORES-1:0]      boundary_enable,
+    input logic                          out_resync,
+    input logic                          out_valid
 );
 
   logic rules;
@@ -83,6 +89,17 @@ module cfec_cover_deskew
     rst_n && out_frame_start && |(out_substituted & live_lanes)
         && (out_substituted & live_lanes) != live_lanes);
 
+  // ID BOUND AND RESYNCHRONIZATION REPORT
+  c_bound_moves_unsynchronized :
+  cover property (@(posedge clk)
+    rst_n && frame_boundary && !synced && sample_enable != boundary_enable);
+
+  c_report_with_last_clock :
+  cover property (@(posedge clk) rst_n && out_resync && out_valid);
+
+  c_report_after_frame :
+  cover property (@(posedge clk) rst_n && out_resync && !out_valid);
+
 endmodule
 
 bind cfec_deskew cfec_cover_deskew u_cover (
@@ -106,5 +123,11 @@ bind cfec_deskew cfec_cover_deskew u_cover (
     .id_alarm       (id_alarm),
     .out_frame_start(out.valid && out.frame_start),
     .out_substituted(out.substituted),
-    .out_three_core (out.three_core)
+    .out_three_core (out.three_core),
+    .frame_boundary (frame_boundary),
+    .synced         (deskew_synced),
+    .sample_enable  (sample_enable),
+    .boundary_enable(u_read.boundary_enable),
+    .out_resync     (out.resync),
+    .out_valid      (out.valid)
 );

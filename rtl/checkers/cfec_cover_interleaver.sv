@@ -6,7 +6,11 @@ module cfec_cover_interleaver (
     input logic three_core,
     input logic frame_start,
     input logic erased,
-    input logic discontinuity
+    input logic discontinuity,
+    input logic last_write,
+    input logic flush_wanted,
+    input logic frame_closed,
+    input logic resync
 );
 
   c_three_core_write :
@@ -18,6 +22,13 @@ module cfec_cover_interleaver (
   c_discontinuity_write :
   cover property (@(posedge clk) rst_n && write && frame_start && discontinuity);
 
+  // FLUSH
+  c_flush_after_write :
+  cover property (@(posedge clk) rst_n && write && last_write && (flush_wanted || resync));
+
+  c_flush_after_decision :
+  cover property (@(posedge clk) rst_n && resync && frame_closed);
+
 endmodule
 
 bind cfec_interleaver cfec_cover_interleaver u_cover (
@@ -27,5 +38,9 @@ bind cfec_interleaver cfec_cover_interleaver u_cover (
     .three_core   (write_three_core),
     .frame_start  (fill.frame_start),
     .erased       (fill.erased),
-    .discontinuity(fill.discontinuity)
+    .discontinuity(fill.discontinuity),
+    .last_write   (last_write),
+    .flush_wanted (flush_wanted),
+    .frame_closed (frame_closed),
+    .resync       (in.resync)
 );

@@ -21,7 +21,8 @@ module cfec_deskew_checker
     input logic                            frame_boundary,
     input logic                            out_valid,
     input logic                            out_frame_start,
-    input logic                            out_three_core
+    input logic                            out_three_core,
+    input logic                            out_resync
 );
 
   // Values sampled at the first edge predate any reset, so checks start one
@@ -101,6 +102,50 @@ module cfec_deskew_checker
       in_frame && int'(beats) < (frame_three_core ? DATA_CLOCKS_3 : DATA_CLOCKS_4))
   else $error("output data clock outside a frame");
 
+  // RESYNCHRONIZATION REPORT
+  // The interleaver hears of each resynchronization once, after the frame
+  // just read has left whole, and nothing follows but the next frame.
+  logic report_open;  // reported, the resync pulse not yet seen
+  logic after_report;  // reported, no frame start since
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_open  <= 1'b0;
+      after_report <= 1'b0;
+    end else begin
+      report_open <= (report_open || out_resync) && !resync;
+      if (out_resync) begin
+        after_report <= 1'b1;
+      end else if (out_valid && out_frame_start) begin
+        after_report <= 1'b0;
+      end
+    end
+  end
+
+  a_report_known :
+  assert property (@(posedge clk) started && rst_n |-> !$isunknown(out_resync))
+  else $error("resynchronization report is unknown");
+
+  a_report_once :
+  assert property (@(posedge clk) disable iff (!rst_n) started && out_resync |-> !report_open)
+  else $error("second resynchronization report before the resynchronization");
+
+  a_resync_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && resync |-> report_open || out_resync)
+  else $error("resynchronization without a report to the interleaver");
+
+  a_report_after_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && out_resync && in_frame && !(out_valid && out_frame_start) |->
+      int'(beats) + int'(out_valid) == (frame_three_core ? DATA_CLOCKS_3 : DATA_CLOCKS_4))
+  else $error("resynchronization reported after %0d data clocks of a frame", beats);
+
+  a_nothing_after_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && after_report && out_valid |-> out_frame_start)
+  else $error("data clock after a resynchronization report");
+
 endmodule
 
 bind cfec_deskew cfec_deskew_checker u_checker (
@@ -121,5 +166,6 @@ bind cfec_deskew cfec_deskew_checker u_checker (
     .frame_boundary (frame_boundary),
     .out_valid      (out.valid),
     .out_frame_start(out.frame_start),
-    .out_three_core (out.three_core)
+    .out_three_core (out.three_core),
+    .out_resync     (out.resync)
 );
