@@ -238,7 +238,7 @@ module cfec_deskew
       out.erased <= '0;
       out.substituted <= '0;
     end else begin
-      out.valid <= data_valid;
+      out.valid  <= data_valid;
       out.resync <= read_resync;
       if (data_valid) begin
         out.frame_start <= data_frame_start;

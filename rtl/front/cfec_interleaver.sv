@@ -275,11 +275,11 @@ module cfec_interleaver
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_write <= 1'b0;
-      frame_open <= 1'b0;
+      last_write   <= 1'b0;
+      frame_open   <= 1'b0;
       frame_closed <= 1'b0;
       flush_wanted <= 1'b0;
-      fill.flush <= 1'b0;
+      fill.flush   <= 1'b0;
     end else begin
       fill.flush <= 1'b0;
       if (write_pending) begin
@@ -287,19 +287,19 @@ module cfec_interleaver
       end
 
       if (fill.valid && last_write) begin
-        fill.flush <= flush_wanted || in.resync;
-        frame_open <= 1'b0;
+        fill.flush   <= flush_wanted || in.resync;
+        frame_open   <= 1'b0;
         frame_closed <= !(flush_wanted || in.resync);
         flush_wanted <= 1'b0;
       end else if (in.resync && frame_closed) begin
-        fill.flush <= 1'b1;
+        fill.flush   <= 1'b1;
         frame_closed <= 1'b0;
       end else if (in.resync && frame_open) begin
         flush_wanted <= 1'b1;
       end
 
       if (write_pending && write_number == '0) begin
-        frame_open <= 1'b1;
+        frame_open   <= 1'b1;
         frame_closed <= 1'b0;
       end
     end
