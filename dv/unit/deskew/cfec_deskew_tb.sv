@@ -112,9 +112,9 @@ module cfec_deskew_tb;
     bit open;
   endclass
 
-  run_t newest  [CORES];
+  run_t newest[CORES];
   run_t previous[CORES];
-  int   lock_starts[CORES];  // starts written since the lane locked, up to 3
+  int lock_starts[CORES];  // starts written since the lane locked, up to 3
 
   typedef struct {
     run_t run[CORES];  // null for a substituted logical lane
@@ -483,7 +483,7 @@ module cfec_deskew_tb;
       end
       if (!locked_enabled) begin
         if (newest[lane] != null) newest[lane].open = 1'b0;
-        newest[lane]   = null;
+        newest[lane] = null;
         previous[lane] = null;
         lock_starts[lane] = 0;
       end
@@ -541,8 +541,8 @@ module cfec_deskew_tb;
         dut_reports++;
         reported = 1'b1;
         if (frame_beats != 0 && frame_beats != data_clocks) begin
-          fail($sformatf("resynchronization reported after %0d data clocks of a frame",
-                         frame_beats));
+          fail($sformatf("resynchronization reported after %0d data clocks of a frame", frame_beats
+               ));
         end
       end
       if (deskewed.valid) begin
@@ -645,8 +645,12 @@ module cfec_deskew_tb;
     if (observed.size() != 0)
       fail($sformatf("%0d output clocks beyond the model", observed.size()));
     if (dut_resyncs != model_resyncs || dut_reports != model_resyncs) begin
-      fail($sformatf("%0d resynchronizations and %0d reports, model %0d", dut_resyncs,
-                     dut_reports, model_resyncs));
+      fail($sformatf(
+           "%0d resynchronizations and %0d reports, model %0d",
+           dut_resyncs,
+           dut_reports,
+           model_resyncs
+           ));
     end
     if (dut_overflows != model_overflows) begin
       fail($sformatf("%0d skew overflows, model %0d", dut_overflows, model_overflows));
@@ -798,8 +802,9 @@ module cfec_deskew_tb;
       drive_valid_clock();
       @(negedge clk);
       if (deskew_synced && synced_clock < 0) synced_clock = valid_clock;
-      if (|id_alarm) fail($sformatf("ID alarm %b at valid clock %0d, change at %0d", id_alarm,
-                                    valid_clock, change_clock));
+      if (|id_alarm)
+        fail($sformatf(
+             "ID alarm %b at valid clock %0d, change at %0d", id_alarm, valid_clock, change_clock));
     end
     line_valid = 1'b0;
     repeat (12) @(negedge clk);

@@ -102,9 +102,9 @@ module cfec_interleaver_tb;
         end
         pointer[tributary] += count * SEG_BITS;
       end
-      write.write_index   = (first / ROWS_PER_WRITE) % WRITES_PER_BLOCK;
-      write.block_start   = write.write_index == 0;
-      write.frame_start   = first == 0;
+      write.write_index = (first / ROWS_PER_WRITE) % WRITES_PER_BLOCK;
+      write.block_start = write.write_index == 0;
+      write.frame_start = first == 0;
       write.discontinuity = first == 0 && discontinuity;
       write.three_core = three_core;
       expected.push_back(write);
@@ -176,7 +176,7 @@ module cfec_interleaver_tb;
   task automatic report_resync();
     deskewed.resync <= 1'b1;
     if (frame_driven) begin
-      flush_due = 1'b1;
+      flush_due   = 1'b1;
       resync_time = $realtime;
     end
     frame_driven = 1'b0;
