@@ -112,9 +112,9 @@ module cfec_deskew_tb;
     bit open;
   endclass
 
-  run_t newest  [CORES];
+  run_t newest[CORES];
   run_t previous[CORES];
-  int   lock_starts[CORES];  // starts written since the lane locked, up to 3
+  int lock_starts[CORES];  // starts written since the lane locked, up to 3
 
   typedef struct {
     run_t run[CORES];  // null for a substituted logical lane
@@ -483,7 +483,7 @@ module cfec_deskew_tb;
       end
       if (!locked_enabled) begin
         if (newest[lane] != null) newest[lane].open = 1'b0;
-        newest[lane]   = null;
+        newest[lane] = null;
         previous[lane] = null;
         lock_starts[lane] = 0;
       end
@@ -518,13 +518,33 @@ module cfec_deskew_tb;
   end
 
   // MONITOR
+  // A resynchronization reaches the interleaver once the frame just read is
+  // out whole, and nothing follows it but the first frame after the gap.
   int dut_resyncs;
   int dut_overflows;
+  int dut_reports;
+  int frame_beats;
+  bit reported;
 
   always @(negedge clk) begin
     if (rst_n) begin
       if (resync) dut_resyncs++;
       if (skew_overflow) dut_overflows++;
+      if (deskewed.valid) begin
+        frame_beats = deskewed.frame_start ? 1 : frame_beats + 1;
+        if (reported && !(deskewed.frame_start && deskewed.discontinuity)) begin
+          fail("data clock after a resynchronization report");
+        end
+        reported = 1'b0;
+      end
+      if (deskewed.resync) begin
+        dut_reports++;
+        reported = 1'b1;
+        if (frame_beats != 0 && frame_beats != data_clocks) begin
+          fail($sformatf("resynchronization reported after %0d data clocks of a frame", frame_beats
+               ));
+        end
+      end
       if (deskewed.valid) begin
         beat_t beat;
         beat.frame_start = deskewed.frame_start;
@@ -624,8 +644,13 @@ module cfec_deskew_tb;
     end
     if (observed.size() != 0)
       fail($sformatf("%0d output clocks beyond the model", observed.size()));
-    if (dut_resyncs != model_resyncs) begin
-      fail($sformatf("%0d resynchronizations, model %0d", dut_resyncs, model_resyncs));
+    if (dut_resyncs != model_resyncs || dut_reports != model_resyncs) begin
+      fail($sformatf(
+           "%0d resynchronizations and %0d reports, model %0d",
+           dut_resyncs,
+           dut_reports,
+           model_resyncs
+           ));
     end
     if (dut_overflows != model_overflows) begin
       fail($sformatf("%0d skew overflows, model %0d", dut_overflows, model_overflows));
@@ -710,6 +735,9 @@ module cfec_deskew_tb;
     model_overflows = 0;
     dut_resyncs = 0;
     dut_overflows = 0;
+    dut_reports = 0;
+    frame_beats = 0;
+    reported = 1'b0;
     valid_clock = 0;
     latency = -1;
     repeat (4) @(negedge clk);
@@ -753,6 +781,58 @@ module cfec_deskew_tb;
     $display("%s %s: %0d frames, %0d resyncs, %0d overflows",
              errors == errors_before ? "ok  " : "FAIL", name, expected_frames.size(),
              model_resyncs, model_overflows);
+  endtask
+
+  // CORE-COUNT APPLY BEFORE SYNCHRONIZATION
+  // The change to three cores lands while the read side waits to synchronize.
+  // Every aligner goes back to hunt, and its lane drops its ID 8 clocks after
+  // the change. Until then lane 3 still holds ID 3, which no boundary of the
+  // read side may turn into an alarm.
+  task automatic count_change_run(input int change_clock, input int end_clock,
+                                  output int synced_clock);
+    synced_clock = -1;
+    while (valid_clock < end_clock) begin
+      line_valid = 1'b1;
+      valid_clock++;
+      if (valid_clock == change_clock) begin
+        cfg.core_enable = 4'b1011;
+        cfg.three_core  = 1'b1;
+        for (int lane = 0; lane < CORES; lane++) at(change_clock + 8, lane, 1'b0, skew[lane]);
+      end
+      drive_valid_clock();
+      @(negedge clk);
+      if (deskew_synced && synced_clock < 0) synced_clock = valid_clock;
+      if (|id_alarm)
+        fail($sformatf(
+             "ID alarm %b at valid clock %0d, change at %0d", id_alarm, valid_clock, change_clock));
+    end
+    line_valid = 1'b0;
+    repeat (12) @(negedge clk);
+    observed.delete();
+    expected_frames.delete();
+  endtask
+
+  task automatic count_change_scenarios();
+    int synced_clock;
+    int unused;
+    int errors_before;
+    int latency_before;
+    errors_before  = errors;
+    latency_before = latency;
+    start_scenario(MOD_QPSK, 4'b1111, 4, 4, 0);
+    skew = '{0, 5, 9, 20};
+    lock_all(FRAME_OFFSET - 300, 0);
+    count_change_run(-1, FRAME_OFFSET + 2 * FRAME_4, synced_clock);
+    if (synced_clock < 0) fail("no synchronization before the core-count change");
+    for (int lead = 0; lead < 12; lead++) begin
+      start_scenario(MOD_QPSK, 4'b1111, 4, 4, 0);
+      skew = '{0, 5, 9, 20};
+      lock_all(FRAME_OFFSET - 300, 0);
+      count_change_run(synced_clock - lead, synced_clock + 40, unused);
+    end
+    $display("%s core-count change before synchronization: %0d leads",
+             errors == errors_before ? "ok  " : "FAIL", 12);
+    latency = latency_before;
   endtask
 
   // Locks every enabled lane at its own time, with one skew
@@ -901,6 +981,8 @@ module cfec_deskew_tb;
     lock_all(FRAME_OFFSET - 100, 0);
     run_clocks(FRAME_OFFSET + 10 * FRAME_4);
     finish_scenario("after a reset in traffic", 1'b1);
+
+    count_change_scenarios();
 
     if (frames_checked < 150) fail($sformatf("only %0d frames checked", frames_checked));
     if (errors == 0) begin
