@@ -60,6 +60,7 @@ static void restart(cfec_chain_t *chain) {
   chain->discontinuity_pending = 1;
   chain->lost_run = 0;
   chain->resync_request = 0;
+  chain->flush_after = -1;
   chain->read_total = chain->read_produced;
   memset(chain->lane_overflow, 0, sizeof(chain->lane_overflow));
   cfec_decoder_reset(chain->decoder);
@@ -80,6 +81,7 @@ int cfec_chain_init(cfec_chain_t *chain, int n, const cfec_config_t *config) {
   chain->decoder = cfec_decoder_new(&decoder_config);
   if (!chain->decoder) return -1;
   if (cfec_output_init(&chain->output, n)) return -1;
+  chain->resync_clock = -1;
   restart(chain);
   chain->restarts = 0;
   chain->in_reset = 1;
@@ -273,6 +275,8 @@ static int decide_sources(cfec_chain_t *chain, cfec_read_frame_t *read, int reco
 }
 
 static void start_search(cfec_chain_t *chain) {
+  chain->resync_clock = chain->valid_clock;
+  chain->flush_after = chain->read_total;
   chain->read_state = CFEC_READ_SEARCH;
   chain->epoch++;
   chain->search_from = chain->valid_clock;
@@ -379,6 +383,13 @@ static void synchronize(cfec_chain_t *chain) {
 }
 
 /* INTERLEAVER AND DECODER */
+static void take_drained(cfec_chain_t *chain) {
+  cfec_drained_block_t block;
+  while (cfec_decoder_pop(chain->decoder, &block)) {
+    cfec_output_block(&chain->output, &block, &chain->map[(block.user >> 3) & 1], block.user >> 4);
+  }
+}
+
 static void produce_frame(cfec_chain_t *chain, const cfec_read_frame_t *read) {
   const cfec_geometry_t *geometry = &chain->geometry;
   int n = chain->n;
@@ -435,7 +446,6 @@ static void produce_frame(cfec_chain_t *chain, const cfec_read_frame_t *read) {
     int write_index = first / rows_per_write;
     int count = rows_per_write * n;
     cfec_row_write_t write;
-    cfec_drained_block_t block;
 
     cfec_soft_to_marks(row_soft + first * n, count, read->reliability_threshold, hard, reliable);
     memset(&write, 0, sizeof(write));
@@ -448,11 +458,7 @@ static void produce_frame(cfec_chain_t *chain, const cfec_read_frame_t *read) {
     write.reliable = reliable;
     for (int i = 0; i < count; i++) write.erased |= row_erased[first * n + i];
     cfec_decoder_write(chain->decoder, &write);
-
-    while (cfec_decoder_pop(chain->decoder, &block)) {
-      cfec_output_block(&chain->output, &block, &chain->map[(block.user >> 3) & 1],
-                        block.user >> 4);
-    }
+    take_drained(chain);
   }
 
   free(trib_soft);
@@ -522,6 +528,13 @@ void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t
     if (chain->valid_clock < read->read_time + cfec_data_clocks(read->cores) - 1) break;
     produce_frame(chain, read);
     chain->read_produced++;
+  }
+
+  /* The window flushes once the last frame before the gap is filled */
+  if (chain->flush_after >= 0 && chain->read_produced >= chain->flush_after) {
+    cfec_decoder_flush(chain->decoder);
+    take_drained(chain);
+    chain->flush_after = -1;
   }
   chain->clock++;
   chain->valid_clock++;

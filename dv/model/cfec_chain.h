@@ -66,6 +66,8 @@ typedef struct cfec_chain {
   int discontinuity_pending;
   int lost_run;
   int resync_request;
+  long resync_clock;            /* valid clock of the last resynchronization decision, -1 none */
+  int flush_after;              /* reads to produce before the window flushes, -1 none */
   cfec_read_frame_t *reads;     /* every frame read since the model started */
   int read_total;
   int read_capacity;

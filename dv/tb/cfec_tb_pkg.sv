@@ -5,8 +5,6 @@ package cfec_tb_pkg;
   localparam int FACTORS_W = TRIBS * 8;
   localparam int BLOCK_PAYLOAD = N * PAYLOAD_BITS;
   localparam int LATENCY_LIMIT = 200;
-  localparam int LATENCY_FOLLOWERS = 7;  // blocks that must follow without a resynchronization
-  localparam int FLAG_START = 1 << 4;  // model flag reason of a start-marked block
 
   // MODEL AND CHANNEL
   import "DPI-C" function int cfec_dpi_open(
@@ -92,6 +90,7 @@ package cfec_tb_pkg;
 
   typedef struct {
     int     index;    // stream frame
+    int     frame;    // transmitter frame
     int     block;
     longint latency;
   } latency_t;
@@ -458,7 +457,7 @@ package cfec_tb_pkg;
             latency = beat.offered - (sent + 1);
             latency_blocks++;
             if (latency > max_latency) max_latency = latency;
-            latencies.push_back('{frame_index, block, latency});
+            latencies.push_back('{frame_index, count, block, latency});
           end
         end
       end
@@ -472,52 +471,14 @@ package cfec_tb_pkg;
       return 1'b1;
     endfunction
 
-    // A block waits through the synchronization gap when one of the blocks
-    // that follow it carries a start mark. A frame the model has not finished
-    // counts as no start.
-    function bit held_by_resync(latency_t entry);
-      for (int later = 1; later <= LATENCY_FOLLOWERS; later++) begin
-        int position;
-        int reasons;
-        position = entry.block + later;
-        reasons = cfec_dpi_block_reasons(entry.index + position / BLOCKS_PER_FRAME,
-                                         position % BLOCKS_PER_FRAME);
-        if (reasons > 0 && (reasons & FLAG_START) != 0) return 1'b1;
-      end
-      return 1'b0;
-    endfunction
-
-    // Largest latency of the blocks followed by seven blocks without a
-    // resynchronization (steady) and of the others (held)
-    function void split_latency(output longint steady, output int steady_blocks,
-                                output longint held, output int held_blocks);
-      steady = -1;
-      held = -1;
-      steady_blocks = 0;
-      held_blocks = 0;
-      foreach (latencies[i]) begin
-        if (held_by_resync(latencies[i])) begin
-          held_blocks++;
-          if (latencies[i].latency > held) held = latencies[i].latency;
-        end else begin
-          steady_blocks++;
-          if (latencies[i].latency > steady) steady = latencies[i].latency;
-        end
-      end
-    endfunction
-
-    // Blocks held through a resynchronization that left unflagged later than
-    // the limit, with the largest such latency
-    function int held_unflagged(longint limit, output longint worst);
+    // Blocks that left later than the limit, with the worst of them
+    function int late_blocks(longint limit, output latency_t worst);
       int count;
       count = 0;
-      worst = -1;
+      worst = '{-1, -1, -1, -1};
       foreach (latencies[i]) begin
-        if (held_by_resync(latencies[i]) && latencies[i].latency > limit &&
-            cfec_dpi_block_reasons(latencies[i].index, latencies[i].block) == 0) begin
-          count++;
-          if (latencies[i].latency > worst) worst = latencies[i].latency;
-        end
+        if (latencies[i].latency > limit) count++;
+        if (latencies[i].latency > worst.latency) worst = latencies[i];
       end
       return count;
     endfunction

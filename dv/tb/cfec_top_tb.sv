@@ -118,6 +118,14 @@ module cfec_top_tb;
 
   // DRIVER
   // The model sees every clock exactly as the design samples it, rst_n included.
+  // The design takes the samples of a model clock one clock later and its read
+  // side sees them FRONT_DEPTH clocks after that, so a read-side decision of
+  // the model at clock c is made by the design at c + 1 + FRONT_DEPTH.
+  localparam longint FRONT_DEPTH = 7;
+  longint resync_clock;  // clock of the model's last resynchronization decision
+  longint resyncs_seen;
+  longint model_apply_clock;  // clock whose model step takes a timed apply first
+
   always @(posedge clk) begin
     if (model_open) begin
       bit next_valid;
@@ -127,7 +135,12 @@ module cfec_top_tb;
       bit [FACTORS_W-1:0] next_factor;
       bit next_rst_n;
       next_rst_n = !datapath_hold;
+      if (clock_count == model_apply_clock) apply_model_mode();
       cfec_dpi_clock(int'(next_rst_n), next_valid, next_strobe, next_i, next_q, next_factor);
+      if (cfec_dpi_event(0) != resyncs_seen) begin
+        resyncs_seen <= cfec_dpi_event(0);
+        resync_clock <= clock_count;
+      end
 
       // Beats queued before this mark left before the reset
       if (model_rst_n && !next_rst_n) begin
@@ -380,6 +393,15 @@ module cfec_top_tb;
     end
   endtask
 
+  function automatic void model_apply(longint mode);
+    cfec_dpi_apply(int'(mode), int'(cfec_dpi_case("cfg_align")), int'(cfec_dpi_case("cfg_deskew")),
+                   int'(cfec_dpi_case("cfg_quant")), int'(cfec_dpi_case("cfg_fault")));
+  endfunction
+
+  function automatic void apply_model_mode();
+    model_apply(cfec_dpi_case("apply_mode"));
+  endfunction
+
   // MODE CHANGE
   // The apply is written in the middle of the frame before the one named by
   // the case, so that it lands on the same read-side boundary in the design
@@ -397,9 +419,7 @@ module cfec_top_tb;
     if (boundary - cfec_dpi_valid_clock() > longint'(frame_clocks) / 2) return;
     apb_write(ADDR_CFG_MODE, 32'(mode));
     apb_write(ADDR_CTRL, CTRL_APPLY);
-    cfec_dpi_apply(int'(mode), int'(cfec_dpi_case("cfg_align")),
-                   int'(cfec_dpi_case("cfg_deskew")), int'(cfec_dpi_case("cfg_quant")),
-                   int'(cfec_dpi_case("cfg_fault")));
+    model_apply(mode);
     apb_read(ADDR_STATUS, status);
     if ((status & STATUS_APPLY_PENDING) == 0)
       fail("STATUS.APPLY_PENDING is low right after CTRL.APPLY");
@@ -422,6 +442,45 @@ module cfec_top_tb;
     $display("%t CTRL.RESYNC before frame %0d", $time, frame);
     done = 1'b1;
   endtask
+
+  // EVENTS TIMED FROM A RESYNCHRONIZATION
+  // +gap_apply=K loads an apply of the case's apply_mode K clocks before the
+  // first frame boundary that the read side's timer makes after the first
+  // decision, one frame length of the old settings later, while the read side
+  // synchronizes. The CTRL write starts 3 clocks before the load, and the
+  // model takes the apply in the step whose sample enters with the new set.
+  int     gap_apply;
+  int     gap_apply_state;  // 0 waiting, 1 shadow written, 2 applied
+  int     reset_after_resync;  // +reset_after_resync=K, rst_n low K clocks after the decision
+  bit     timed_reset_done;
+
+  task automatic gap_apply_when_due();
+    longint load;
+    if (gap_apply < 0 || gap_apply_state == 2 || resyncs_seen == 0) return;
+    if (gap_apply_state == 0) begin
+      apb_write(ADDR_CFG_MODE, 32'(cfec_dpi_case("apply_mode")));
+      gap_apply_state = 1;
+      return;
+    end
+    load = resync_clock + longint'(frame_clocks) + 1 + FRONT_DEPTH - longint'(gap_apply);
+    if (clock_count < load - 3) return;
+    if (clock_count > load - 3) begin
+      fail("the apply in the synchronization gap could not be placed");
+      gap_apply_state = 2;
+      return;
+    end
+    model_apply_clock = clock_count + 2;
+    apb_write(ADDR_CTRL, CTRL_APPLY);
+    $display("%t apply of CFG_MODE %h loads %0d clocks before the timer boundary", $time,
+             cfec_dpi_case("apply_mode"), gap_apply);
+    gap_apply_state = 2;
+  endtask
+
+  // rst_n is first sampled low at clock j + 2 when the hold is set at clock j
+  function automatic bit reset_due();
+    if (reset_after_resync == -1000 || timed_reset_done || resyncs_seen == 0) return 1'b0;
+    return clock_count >= resync_clock + FRONT_DEPTH - 1 + longint'(reset_after_resync);
+  endfunction
 
   // STATUS
   task automatic check_status();
@@ -519,43 +578,21 @@ module cfec_top_tb;
     real flip_share;
     real blocks;
     real model_slots;
-    longint steady_latency;
-    longint held_latency;
-    int steady_blocks;
-    int held_blocks;
-    longint held_miss_latency;
-    int held_misses;
+    latency_t worst;
+    int late;
 
-    // Blocks held in the window through a resynchronization are shown only
-    scoreboard.split_latency(steady_latency, steady_blocks, held_latency, held_blocks);
+    late = scoreboard.late_blocks(longint'(LATENCY_LIMIT), worst);
     if (scoreboard.latency_blocks > 0) begin
-      $display(
-          "target1 max latency %0d clocks over %0d blocks followed by %0d without a resynchronization",
-          steady_latency, steady_blocks, LATENCY_FOLLOWERS);
-    end
-    if (held_blocks > 0) begin
-      $display("target1 max latency %0d clocks over %0d blocks held through a resynchronization",
-               held_latency, held_blocks);
-    end
-
-    // A held block past the limit must leave flagged
-    held_misses = scoreboard.held_unflagged(longint'(LATENCY_LIMIT), held_miss_latency);
-    if (held_misses > 0) begin
-      $display("target1 %0d held blocks left unflagged past %0d clocks, the latest after %0d",
-               held_misses, LATENCY_LIMIT, held_miss_latency);
+      $display("target1 max latency %0d clocks over %0d blocks, block %0d of frame %0d", worst.latency,
+               scoreboard.latency_blocks, worst.block, worst.frame);
     end
 
     // The limit is the product's, so it is checked at full size only
-    if (N == 128 && backpressure_percent == 0 && tready_low_clock < 0) begin
-      if (steady_blocks == 0) begin
-        fail("no block was followed by seven blocks without a resynchronization");
-      end else if (steady_latency > longint'(LATENCY_LIMIT)) begin
-        fail($sformatf("latency %0d clocks is over %0d", steady_latency, LATENCY_LIMIT));
-      end
-      if (held_misses > 0) begin
-        fail($sformatf(
-             "%0d unflagged blocks held through a resynchronization are over %0d clocks",
-             held_misses, LATENCY_LIMIT));
+    if (N == 128 && cfec_dpi_case("backpressure_percent") <= 0 && tready_low_clock < 0) begin
+      if (scoreboard.latency_blocks == 0) fail("no block latency was measured");
+      else if (late > 0) begin
+        fail($sformatf("%0d blocks left later than %0d clocks, the latest after %0d", late,
+                       LATENCY_LIMIT, worst.latency));
       end
     end
 
@@ -657,6 +694,13 @@ module cfec_top_tb;
     activity_flips    = 0;
     applied           = 0;
     resynced          = 1'b0;
+    resync_clock      = -1;
+    resyncs_seen      = 0;
+    model_apply_clock = -1;
+    gap_apply_state   = 0;
+    timed_reset_done  = 1'b0;
+    if (!$value$plusargs("gap_apply=%d", gap_apply)) gap_apply = -1;
+    if (!$value$plusargs("reset_after_resync=%d", reset_after_resync)) reset_after_resync = -1000;
     counters_read     = 1'b0;
     tready_low_clock  = -1;
     tready_low_clocks = 0;
@@ -697,12 +741,18 @@ module cfec_top_tb;
       if (datapath_reset_clock >= 0 && clock_count >= datapath_reset_clock) begin
         datapath_reset_clock = -datapath_reset_clock;
         datapath_reset();
+      end else if (reset_due()) begin
+        $display("%t rst_n low %0d clocks after the resynchronization decision", $time,
+                 clock_count + 2 - (resync_clock + 1 + FRONT_DEPTH));
+        timed_reset_done = 1'b1;
+        datapath_reset();
       end else if (interface_reset_clock >= 0 && clock_count >= interface_reset_clock) begin
         interface_reset_clock = -interface_reset_clock;
         interface_reset();
       end else begin
         apply_when_due(applied);
         resync_when_due(resynced);
+        gap_apply_when_due();
         @(posedge clk);
       end
     end
@@ -710,6 +760,8 @@ module cfec_top_tb;
         (cfec_dpi_case("return_apply_frame") >= 0 && applied < 2))
       fail("an apply of the case never went out");
     if (cfec_dpi_case("resync_frame") >= 0 && !resynced) fail("the resync of the case never went out");
+    if (gap_apply >= 0 && gap_apply_state != 2) fail("the apply in the synchronization gap never went out");
+    if (reset_after_resync != -1000 && !timed_reset_done) fail("the timed rst_n never went out");
 
     // Status and counters, with the input held and the sink running free
     backpressure_percent = 0;
@@ -717,7 +769,7 @@ module cfec_top_tb;
     cfec_dpi_hold(1);
     repeat (400) @(posedge clk);
     check_status();
-    if (datapath_reset_clock == -1 && interface_reset_clock == -1) begin
+    if (datapath_reset_clock == -1 && interface_reset_clock == -1 && !timed_reset_done) begin
       check_interrupts();
       read_counters();
     end

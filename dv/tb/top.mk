@@ -22,6 +22,7 @@ TEST_C := dv/model/cfec_code.c \
 	dv/model/cfec_chain.c \
 	dv/model/cfec_dpi.c
 TEST_CFLAGS := -std=gnu11
-TEST_PLUSARGS := +case=dv/tests/cases/$(CASE).case
+# PLUSARGS adds testbench options of a test, such as +gap_apply=4
+TEST_PLUSARGS := +case=dv/tests/cases/$(CASE).case $(PLUSARGS)
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../verilator.mk
