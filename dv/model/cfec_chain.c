@@ -6,6 +6,7 @@
 
 #define READ_MARGIN_MAX 48
 #define LAG_SLACK 8
+#define NO_LEAD_CLOCKS 511
 
 static void stream_push(cfec_symbol_stream_t *stream, const cfec_soft_symbol_t *symbol,
                         long clock) {
@@ -208,12 +209,27 @@ static const cfec_read_frame_t *previous_read(const cfec_chain_t *chain) {
   return chain->read_total > 0 ? &chain->reads[chain->read_total - 1] : NULL;
 }
 
-/* Late rule and skew overflow, over the frame read at the last boundary. A
-   lane counts as soon as it is locked with a frame count, with or without an
-   accepted ID. */
-static int late_lane_rule(cfec_chain_t *chain, const cfec_read_frame_t *read, long now) {
+/* Newest frame start written in the lane's current lock before a valid clock,
+   or -1 */
+static int newest_start(const cfec_aligner_t *aligner, long before) {
+  if (aligner->state != CFEC_LOCK) return -1;
+  for (int k = aligner->frame_total - 1; k >= 0; k--) {
+    const cfec_aligned_frame_t *frame = &aligner->frames[k];
+    if (frame->lock_epoch != aligner->lock_epoch) return -1;
+    if (frame->data_clock >= 0 && frame->data_clock < before) return k;
+  }
+  return -1;
+}
+
+/* Late-lane rule and skew overflow for frame R, decided at its read time. A
+   lane takes part once it has written the start of R-1 in its current lock,
+   with or without an accepted ID. Its lead comes from its newest start of
+   R-1, R or R+1, and it is in time only on its start of R. Returns 1 when the
+   read side must resynchronize. */
+static int late_lane_rule(cfec_chain_t *chain, int frame, long now) {
   int limit = cfec_skew_limit(&chain->config);
   int margin = cfec_read_margin(&chain->config);
+  int length = frame_clocks(chain, cfec_config_cores(&chain->config));
   long lowest = LONG_MAX;
   long highest = LONG_MIN;
   int late = 0;
@@ -223,12 +239,20 @@ static int late_lane_rule(cfec_chain_t *chain, const cfec_read_frame_t *read, lo
   for (int p = 0; p < CFEC_CORES; p++) {
     const cfec_aligner_t *aligner = &chain->aligner[p];
     if (!lane_enabled(chain, p)) continue;
-    int k = find_record(aligner, read->frame_count, now);
+    if (find_record(aligner, (frame - 1) & 0xFFFF, now) < 0) continue;
+    int k = newest_start(aligner, now);
     if (k < 0) continue;
-    long lead = read->read_time - aligner->frames[k].data_clock;
+    const cfec_aligned_frame_t *newest = &aligner->frames[k];
+    int offset = ((newest->frame_count - frame + 0x8000) & 0xFFFF) - 0x8000;
+    if (newest->frame_count < 0 || offset < -1 || offset > 1) continue;
+    if (now - newest->data_clock >= NO_LEAD_CLOCKS) continue;
+    long lead = now - newest->data_clock + (long)offset * length;
     if (lead < lowest) lowest = lead;
     if (lead > highest) highest = lead;
-    lane_late[p] = lead < 1 || lead > margin + limit;
+
+    int own = find_record(aligner, frame, now);
+    long own_lead = own < 0 ? 0 : now - aligner->frames[own].data_clock;
+    lane_late[p] = own_lead < 1 || own_lead > margin + limit;
     late += lane_late[p];
   }
 
@@ -284,7 +308,6 @@ static void start_search(cfec_chain_t *chain) {
   chain->lost_run = 0;
   chain->resync_request = 0;
   chain->resyncs++;
-  memset(chain->lane_overflow, 0, sizeof(chain->lane_overflow));
 }
 
 static void push_read(cfec_chain_t *chain, const cfec_read_frame_t *read) {
@@ -310,7 +333,7 @@ static void frame_boundary(cfec_chain_t *chain) {
     for (int l = 0; l < CFEC_CORES; l++) served += previous->source[l] >= 0;
     chain->lost_run = served ? 0 : chain->lost_run + 1;
     if (chain->lost_run >= cfec_at_least_one(chain->config.lost_frames)) resync = 1;
-    if (late_lane_rule(chain, previous, now)) resync = 1;
+    if (late_lane_rule(chain, chain->next_frame, now)) resync = 1;
   }
 
   /* Next frame, read with the lanes as they are now */
