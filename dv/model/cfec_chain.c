@@ -53,6 +53,7 @@ static void restart(cfec_chain_t *chain) {
   }
   chain->clock = 0;
   chain->valid_clock = 0;
+  chain->last_valid_entry = -1;
   chain->front_config = chain->config;
   chain->front_pending = 0;
   chain->read_state = CFEC_READ_SEARCH;
@@ -164,8 +165,10 @@ static void map_lanes(cfec_chain_t *chain, int mapped[CFEC_CORES]) {
 
 /* APPLY */
 /* The samples that entered before the load keep their settings, and the
-   aligners keep their lock over them. At a read-side boundary those are the
-   samples of the boundary clock and of the CFEC_FRONT_DEPTH clocks after it. */
+   aligners keep their lock over them. The model's read side runs ahead of the
+   design's by the front-end depth, so a load at a boundary reaches the words
+   that enter CFEC_FRONT_DEPTH + 1 clocks after the last valid word of the
+   frame, idle clocks included. */
 static void switch_front(cfec_chain_t *chain) {
   const cfec_config_t *next = &chain->front_next;
   int changed = next->modulation != chain->front_config.modulation ||
@@ -191,7 +194,7 @@ static void apply_config(cfec_chain_t *chain, int at_boundary) {
   if (chain->front_pending) switch_front(chain);
   chain->front_next = chain->pending_config;
   chain->front_pending = 1;
-  chain->front_switch = chain->clock + (at_boundary ? CFEC_FRONT_DEPTH + 1 : 1);
+  chain->front_switch = at_boundary ? chain->last_valid_entry + CFEC_FRONT_DEPTH + 1 : chain->clock + 1;
 }
 
 void cfec_chain_apply(cfec_chain_t *chain, const cfec_config_t *config) {
@@ -559,6 +562,7 @@ void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t
     take_drained(chain);
     chain->flush_after = -1;
   }
+  chain->last_valid_entry = chain->clock;
   chain->clock++;
   chain->valid_clock++;
 }

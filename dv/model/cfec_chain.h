@@ -30,9 +30,10 @@ typedef struct cfec_read_frame {
 } cfec_read_frame_t;
 
 /* Clocks from the sample ports to the deskew read side (Configuration and
-   apply). An apply that loads at a read-side boundary reaches the samples that
-   enter this many clocks plus one after those of the boundary clock. */
-#define CFEC_FRONT_DEPTH 7
+   apply). A load at a read-side boundary comes this many clocks after the
+   last valid word of the frame entered, and governs the words from the clock
+   after the load. */
+#define CFEC_FRONT_DEPTH 8
 
 typedef struct cfec_chain {
   int n;
@@ -50,6 +51,7 @@ typedef struct cfec_chain {
   int in_reset;
   long clock;                   /* clocks since rst_n, valid or not */
   long valid_clock;
+  long last_valid_entry;        /* clock in which the last valid word entered, -1 none */
   cfec_tracker_t tracker;
   cfec_symbol_stream_t stream[CFEC_CORES];
   cfec_aligner_t aligner[CFEC_CORES];

@@ -152,12 +152,15 @@ void cfec_dpi_hold(int on) { dpi_hold = on; }
 
 void cfec_dpi_resync(void) { cfec_chain_resync(&dpi_chain); }
 
-/* presetn puts the shadow and the active set back to their reset values */
+/* presetn puts the shadow and the active set back to their reset values. The
+   reset values govern the words from the next clock on, and a load that has
+   not reached the words yet is dropped with the pending apply. */
 void cfec_dpi_interface_reset(void) {
   cfec_config_reset(&dpi_chain.config);
-  dpi_chain.front_config = dpi_chain.config;
-  dpi_chain.front_pending = 0;
   dpi_chain.apply_pending = 0;
+  dpi_chain.front_next = dpi_chain.config;
+  dpi_chain.front_pending = 1;
+  dpi_chain.front_switch = dpi_chain.clock;
 }
 
 /* READ SIDE */

@@ -118,10 +118,12 @@ module cfec_top_tb;
 
   // DRIVER
   // The model sees every clock exactly as the design samples it, rst_n included.
-  // The design takes the samples of a model clock one clock later and its read
-  // side sees them FRONT_DEPTH clocks after that, so a read-side decision of
-  // the model at clock c is made by the design at c + 1 + FRONT_DEPTH.
-  localparam longint FRONT_DEPTH = 7;
+  // The design takes the samples of a model clock one clock later, so the
+  // read side takes the last valid clock of a frame FRONT_DEPTH clocks after
+  // the model's step for the next frame's read time, and decides that frame
+  // DECISION_CLOCKS later.
+  localparam longint FRONT_DEPTH = 8;
+  localparam longint DECISION_CLOCKS = 4;
   longint resync_clock;  // clock of the model's last resynchronization decision
   longint resyncs_seen;
   longint model_apply_clock;  // clock whose model step takes a timed apply first
@@ -448,7 +450,7 @@ module cfec_top_tb;
   // first frame boundary that the read side's timer makes after the first
   // decision, one frame length of the old settings later, while the read side
   // synchronizes. The CTRL write starts 3 clocks before the load, and the
-  // model takes the apply in the step whose sample enters with the new set.
+  // model takes the apply in the step whose word enters in the load clock.
   int     gap_apply;
   int     gap_apply_state;  // 0 waiting, 1 shadow written, 2 applied
   int     reset_after_resync;  // +reset_after_resync=K, rst_n low K clocks after the decision
@@ -462,7 +464,7 @@ module cfec_top_tb;
       gap_apply_state = 1;
       return;
     end
-    load = resync_clock + longint'(frame_clocks) + 1 + FRONT_DEPTH - longint'(gap_apply);
+    load = resync_clock + FRONT_DEPTH + longint'(frame_clocks) - longint'(gap_apply);
     if (clock_count < load - 3) return;
     if (clock_count > load - 3) begin
       fail("the apply in the synchronization gap could not be placed");
@@ -479,7 +481,8 @@ module cfec_top_tb;
   // rst_n is first sampled low at clock j + 2 when the hold is set at clock j
   function automatic bit reset_due();
     if (reset_after_resync == -1000 || timed_reset_done || resyncs_seen == 0) return 1'b0;
-    return clock_count >= resync_clock + FRONT_DEPTH - 1 + longint'(reset_after_resync);
+    return clock_count >= resync_clock + FRONT_DEPTH + DECISION_CLOCKS - 2 +
+        longint'(reset_after_resync);
   endfunction
 
   // STATUS
@@ -743,7 +746,7 @@ module cfec_top_tb;
         datapath_reset();
       end else if (reset_due()) begin
         $display("%t rst_n low %0d clocks after the resynchronization decision", $time,
-                 clock_count + 2 - (resync_clock + 1 + FRONT_DEPTH));
+                 clock_count + 2 - (resync_clock + FRONT_DEPTH + DECISION_CLOCKS));
         timed_reset_done = 1'b1;
         datapath_reset();
       end else if (interface_reset_clock >= 0 && clock_count >= interface_reset_clock) begin
