@@ -14,6 +14,9 @@
 #define LATE_ERROR_RATE 0.0105
 #define LATE_SEEDS 2000
 #define NO_CLOCK (-1L)
+#define MAX_INTERVALS 1024
+#define MAX_FLIP_CLOCKS 16384
+#define FLIP_LAGS 4
 
 /* STIMULUS CASES */
 enum {
@@ -118,6 +121,13 @@ typedef struct testbench {
   long flushes;
   long flagged_before_gap;
   long drain_checks;
+
+  /* Flip writes per interval, to place a count mismatch */
+  long interval_flips[MAX_INTERVALS];  /* model, by interval number, first epoch only */
+  long interval_shift[MAX_INTERVALS];
+  int flip_clock[MAX_FLIP_CLOCKS];
+  int flip_count[MAX_FLIP_CLOCKS];
+  int flip_clocks;
 } testbench_t;
 
 static testbench_t tb;
@@ -553,7 +563,12 @@ static void apply_write(void) {
     tb.nonzero_before_interval = activity->nonzero;
   }
   long late_before = activity->late_retire_nonzero;
+  long flips_before = activity->flip_writes;
   cfec_decoder_write(tb.model, &tb.write);
+  if (tb.write.write_index == CFEC_WRITES_PER_BLOCK - 1 && tb.resets == 0 &&
+      tb.filling_number + 1 < MAX_INTERVALS) {
+    tb.interval_flips[tb.filling_number + 1] = activity->flip_writes - flips_before;
+  }
   tb.pending = 0;
   if (tb.write.write_index == CFEC_WRITES_PER_BLOCK - 1) {
     tb.epoch_completed++;
@@ -660,8 +675,15 @@ int tb_next_write(int *gap, int *reset_clocks, int *flush, svBitVecVal *soft, in
 void tb_write_applied(void) { apply_write(); }
 
 /* The completing write of the latest completed block is sampled in this clock */
+void tb_flip_writes(int clock, int count) {
+  if (tb.resets || tb.flip_clocks == MAX_FLIP_CLOCKS) return;
+  tb.flip_clock[tb.flip_clocks] = clock;
+  tb.flip_count[tb.flip_clocks++] = count;
+}
+
 void tb_completed(int clock) {
   long next = tb.completed_number + 1;
+  if (tb.resets == 0 && next < MAX_INTERVALS) tb.interval_shift[next] = clock + 1;
   tb.shift_clock[next % HISTORY] = clock + 1;
   tb.forced[next % HISTORY] = 0;
 }
@@ -833,6 +855,48 @@ void tb_protocol_error(int block_valid, int drain_valid, int row_group) {
   }
 }
 
+/* Intervals whose flip writes differ, at the design's output lag that
+   matches the most intervals */
+static void show_flip_intervals(void) {
+  long last = tb.completed_number + 1;
+  if (last >= MAX_INTERVALS) last = MAX_INTERVALS - 1;
+  int best_lag = 0;
+  long best_matches = -1;
+  for (int lag = 0; lag < FLIP_LAGS; lag++) {
+    long matches = 0;
+    for (long m = 1; m <= last; m++) {
+      long design = 0;
+      long first = tb.interval_shift[m] + lag;
+      for (int i = 0; i < tb.flip_clocks; i++) {
+        if (tb.flip_clock[i] >= first && tb.flip_clock[i] < first + CFEC_ISSUE_SLOTS) {
+          design += tb.flip_count[i];
+        }
+      }
+      matches += design == tb.interval_flips[m];
+    }
+    if (matches > best_matches) {
+      best_matches = matches;
+      best_lag = lag;
+    }
+  }
+  int shown = 0;
+  for (long m = 1; m <= last && shown < 8; m++) {
+    long design = 0;
+    long first = tb.interval_shift[m] + best_lag;
+    for (int i = 0; i < tb.flip_clocks; i++) {
+      if (tb.flip_clock[i] >= first && tb.flip_clock[i] < first + CFEC_ISSUE_SLOTS) {
+        design += tb.flip_count[i];
+      }
+    }
+    if (design != tb.interval_flips[m]) {
+      printf("       interval %ld (shift at clock %ld): %ld flip writes by the design, %ld by the "
+             "model\n", m, tb.interval_shift[m], design, tb.interval_flips[m]);
+      shown++;
+    }
+  }
+  printf("       flip writes compared per interval at an output lag of %d clocks\n", best_lag);
+}
+
 int tb_finish(int decoded_pulses, int uncorrectable_pulses, int64_t engine_decodes,
               int64_t flip_writes) {
   const cfec_activity_t *activity = cfec_decoder_activity(tb.model);
@@ -863,6 +927,7 @@ int tb_finish(int decoded_pulses, int uncorrectable_pulses, int64_t engine_decod
   if (tb.resets == 0 && flip_writes != activity->flip_writes) {
     fail("%lld flip writes counted by the design, %ld by the model", (long long)flip_writes,
          activity->flip_writes);
+    if (tb.flushes == 0) show_flip_intervals();
   }
   if (tb.test_case == CASE_NOISELESS && tb.rtl_flagged > 1) {
     fail("%ld flagged blocks in a noiseless run, only block 0 may be", tb.rtl_flagged);

@@ -28,6 +28,10 @@ module cfec_decoder_tb;
   );
   import "DPI-C" function void tb_write_applied();
   import "DPI-C" function void tb_completed(input int clock);
+  import "DPI-C" function void tb_flip_writes(
+    input int clock,
+    input int count
+  );
   import "DPI-C" function void tb_reset();
   import "DPI-C" function void tb_block(
     input int flagged,
@@ -152,6 +156,7 @@ module cfec_decoder_tb;
       uncorrectable_pulses <= uncorrectable_pulses + int'(status.block_uncorrectable);
       engine_decode_total <= engine_decode_total + longint'(engine_decodes);
       flip_write_total <= flip_write_total + longint'(flip_writes);
+      if (flip_writes != 0) tb_flip_writes(clock_count(), int'(flip_writes));
     end
   end
 
