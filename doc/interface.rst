@@ -277,14 +277,17 @@ apply inside a group changes the thresholds from its first sample on.
 At the strobe that starts group g, for g ≥ 1 and L_(g-1) ≥ 8, the set becomes:
 
 - thresholds from σ²ₑ = (E_(g-2) · F_(g-1)) >> 14, saturated to 16 bits;
-- erasure of every core that was faulted at the end of group g-2 (no core for
-  g = 1).
+- erasure of every core that was faulted at the end of group g-2, or at the
+  end of an earlier group whose fault state no change has taken yet. A change
+  at the strobe of group g takes the fault states of every group up to g-2, so
+  there is no erasure at g = 1.
 
 The factor strobed with a group therefore sets the thresholds of the next
 group, and E lags by two groups. When L_(g-1) < 8 the set does not change at the
 strobe of group g, and F_(g-1) never sets thresholds (it still gives R_(g-1)).
 This is because the tracker needs 8 valid clocks after the end of group g-2 to
-form the new set.
+form the new set. The fault state after group g-2 is then taken by the next
+change, so a core that is faulted for a single group is still erased.
 From ``rst_n`` until the first change, the set is the reset set: σ²ₑ = 256
 (E = 65,536 and a factor of 64) and no erasure. Group 0 and the samples before
 it always use the reset set.
@@ -292,7 +295,8 @@ it always use the reset set.
 For example, with groups of 16 valid clocks, group 5 uses F_4 and E_3 and the
 fault state after group 3. When group 4 has only 5 valid clocks, group 5 keeps
 the set of group 4 (from F_3 and E_2), and group 6 uses F_5 and E_4 if group 5
-has at least 8 valid clocks.
+has at least 8 valid clocks. Group 6 then erases every core that was faulted
+after group 3 or after group 4.
 
 Core faults and BER
 ~~~~~~~~~~~~~~~~~~~
@@ -685,6 +689,9 @@ could start in this clock, counting the bits that differ. A match has at most
 - Lock: every expected start is checked. ``UNLOCK_CNT`` misses in a row return
   to hunt. A single match resets the miss count.
 
+A change of the active modulation or core count sends every aligner back to
+hunt at once.
+
 The frame length is (256 + D·N²/64) / b DP symbols, with b the bits per DP
 symbol of the active modulation and D from the active core count.
 
@@ -693,12 +700,22 @@ boundaries, with a frame-start mark on data clock 0 and the erasure mark of the
 combiner. It decodes the lane marker of every frame. A marker whose check
 field is right gives the frame count, and otherwise the count is the previous
 one plus one. Until the first right check after locking, the lane has no frame
-count and the deskew does not use it. A core ID is accepted after
-``ID_PERSIST`` consecutive frames in lock with a right check and the same ID.
-A frame with a wrong check restarts that run. An accepted ID stays until the
-lane unlocks or a different ID has persisted as long. The core ID and the
-frame count become invalid at unlock. A change of the active modulation or
-core count sends every aligner back to hunt at once.
+count and the deskew does not use it.
+
+The core ID is read from the markers of the frames in lock whose alignment
+word matched. Such a marker counts when its ID field is below 4 and check bits
+48 to 51 are right for bits 0 to 3, that is, check bit 48+k is the complement
+of the XOR of bits k, 16+k and 32+k. Every other marker is skipped, and it
+neither extends nor restarts a run. A core ID is accepted after
+``ID_PERSIST`` counted markers with the same ID, and a counted marker with
+another ID starts a new run of one. An accepted ID stays until the lane
+unlocks or a different ID has been accepted. The core ID and the frame count
+become invalid at unlock.
+
+The ID needs only its own columns of the check because at the 16QAM threshold
+(about 14.7 dB Es/N0) an overhead sign bit sits on an inner level and is wrong
+with a probability of about 7.6e-3. A whole marker is then right in about 62%
+of frames, while its ID columns are right in about 89%.
 
 Deskew and lane reorder
 -----------------------
@@ -769,6 +786,10 @@ The deskew counts time in valid clocks. These rules fix the edges:
   read. A lane's lead is the read time minus the valid clock in which the lane
   wrote its data clock 0 of F. The lane is in time when its lead is at least 1
   and at most ``READ_MARGIN`` plus the skew limit.
+- A lane writes a data clock in the valid clock in which the word that follows
+  the word holding its first DP symbol entered. With a frame that starts on a
+  word boundary, that is one valid clock after the word that holds the whole
+  data clock.
 - ``READ_MARGIN`` is used clamped to 1 to 48, because a margin of 0 would
   resynchronize at every frame and one above 48 would overrun the buffer.
 - Synchronization takes the first frame start written by a locked enabled
@@ -866,7 +887,8 @@ The front end is 8 clocks deep from the sample ports to the deskew read side
 (2 clocks in the combiner, 5 in the aligner and 1 at the buffer write). These
 are clocks, idle ones included, because every stage is a register. A read-side
 frame boundary is the clock in which the read side takes the last valid clock
-of a frame. When the samples of that valid clock entered in clock e, the load
+of a frame, the one before the read time of the next frame. When the samples of
+that valid clock entered in clock e, the load
 is in clock e+8 and the new set governs the words that enter from clock e+9 on.
 For example, when the last valid clock of a frame entered in clock 1000, the
 set loaded at the boundary after it governs the words from clock 1009, whether
@@ -881,15 +903,16 @@ when that word entered under the same settings. With the ports skewed by part
 of a clock, a data clock whose symbols entered partly before and partly after
 the load is therefore never written, and it is substituted in the frame being
 read like any data clock that an unlocked lane did not write (see Deskew and
-lane reorder). Lanes relock, the blocks in between are flagged, and the decoder
-never stops.
+lane reorder). Every data clock that is written was demapped with one set.
+Lanes relock, the blocks in between are flagged, and the decoder never stops.
 
 A core with its ``CORE_EN`` bit clear is stopped: its combiner, aligner and
 deskew write side are clock-gated and it takes no part in core-ID checks.
 It leaves the core-ID checks in the clock after the load, but the samples it
 took before the load still pass through its aligner and are written, because
-they keep the settings they entered with. With three enabled cores the block
-runs in three-core mode.
+they keep the settings they entered with. Once those samples have left, the
+aligner of a stopped core is held in reset, so a core that is enabled again
+starts in hunt. With three enabled cores the block runs in three-core mode.
 
 Registers
 ---------
