@@ -6,6 +6,7 @@
 
 #define READ_MARGIN_MAX 48
 #define LAG_SLACK 8
+#define NO_LEAD_CLOCKS 511
 
 static void stream_push(cfec_symbol_stream_t *stream, const cfec_soft_symbol_t *symbol,
                         long clock) {
@@ -52,6 +53,7 @@ static void restart(cfec_chain_t *chain) {
   }
   chain->clock = 0;
   chain->valid_clock = 0;
+  chain->last_valid_entry = -1;
   chain->front_config = chain->config;
   chain->front_pending = 0;
   chain->read_state = CFEC_READ_SEARCH;
@@ -60,6 +62,7 @@ static void restart(cfec_chain_t *chain) {
   chain->discontinuity_pending = 1;
   chain->lost_run = 0;
   chain->resync_request = 0;
+  chain->flush_after = -1;
   chain->read_total = chain->read_produced;
   memset(chain->lane_overflow, 0, sizeof(chain->lane_overflow));
   cfec_decoder_reset(chain->decoder);
@@ -80,6 +83,7 @@ int cfec_chain_init(cfec_chain_t *chain, int n, const cfec_config_t *config) {
   chain->decoder = cfec_decoder_new(&decoder_config);
   if (!chain->decoder) return -1;
   if (cfec_output_init(&chain->output, n)) return -1;
+  chain->resync_clock = -1;
   restart(chain);
   chain->restarts = 0;
   chain->in_reset = 1;
@@ -161,8 +165,10 @@ static void map_lanes(cfec_chain_t *chain, int mapped[CFEC_CORES]) {
 
 /* APPLY */
 /* The samples that entered before the load keep their settings, and the
-   aligners keep their lock over them. At a read-side boundary those are the
-   samples of the boundary clock and of the CFEC_FRONT_DEPTH clocks after it. */
+   aligners keep their lock over them. The model's read side runs ahead of the
+   design's by the front-end depth, so a load at a boundary reaches the words
+   that enter CFEC_FRONT_DEPTH + 1 clocks after the last valid word of the
+   frame, idle clocks included. */
 static void switch_front(cfec_chain_t *chain) {
   const cfec_config_t *next = &chain->front_next;
   int changed = next->modulation != chain->front_config.modulation ||
@@ -188,7 +194,7 @@ static void apply_config(cfec_chain_t *chain, int at_boundary) {
   if (chain->front_pending) switch_front(chain);
   chain->front_next = chain->pending_config;
   chain->front_pending = 1;
-  chain->front_switch = chain->clock + (at_boundary ? CFEC_FRONT_DEPTH + 1 : 1);
+  chain->front_switch = at_boundary ? chain->last_valid_entry + CFEC_FRONT_DEPTH + 1 : chain->clock + 1;
 }
 
 void cfec_chain_apply(cfec_chain_t *chain, const cfec_config_t *config) {
@@ -206,12 +212,27 @@ static const cfec_read_frame_t *previous_read(const cfec_chain_t *chain) {
   return chain->read_total > 0 ? &chain->reads[chain->read_total - 1] : NULL;
 }
 
-/* Late rule and skew overflow, over the frame read at the last boundary. A
-   lane counts as soon as it is locked with a frame count, with or without an
-   accepted ID. */
-static int late_lane_rule(cfec_chain_t *chain, const cfec_read_frame_t *read, long now) {
+/* Newest frame start written in the lane's current lock before a valid clock,
+   or -1 */
+static int newest_start(const cfec_aligner_t *aligner, long before) {
+  if (aligner->state != CFEC_LOCK) return -1;
+  for (int k = aligner->frame_total - 1; k >= 0; k--) {
+    const cfec_aligned_frame_t *frame = &aligner->frames[k];
+    if (frame->lock_epoch != aligner->lock_epoch) return -1;
+    if (frame->data_clock >= 0 && frame->data_clock < before) return k;
+  }
+  return -1;
+}
+
+/* Late-lane rule and skew overflow for frame R, decided at its read time. A
+   lane takes part once it has written the start of R-1 in its current lock,
+   with or without an accepted ID. Its lead comes from its newest start of
+   R-1, R or R+1, and it is in time only on its start of R. Returns 1 when the
+   read side must resynchronize. */
+static int late_lane_rule(cfec_chain_t *chain, int frame, long now) {
   int limit = cfec_skew_limit(&chain->config);
   int margin = cfec_read_margin(&chain->config);
+  int length = frame_clocks(chain, cfec_config_cores(&chain->config));
   long lowest = LONG_MAX;
   long highest = LONG_MIN;
   int late = 0;
@@ -221,12 +242,20 @@ static int late_lane_rule(cfec_chain_t *chain, const cfec_read_frame_t *read, lo
   for (int p = 0; p < CFEC_CORES; p++) {
     const cfec_aligner_t *aligner = &chain->aligner[p];
     if (!lane_enabled(chain, p)) continue;
-    int k = find_record(aligner, read->frame_count, now);
+    if (find_record(aligner, (frame - 1) & 0xFFFF, now) < 0) continue;
+    int k = newest_start(aligner, now);
     if (k < 0) continue;
-    long lead = read->read_time - aligner->frames[k].data_clock;
+    const cfec_aligned_frame_t *newest = &aligner->frames[k];
+    int offset = ((newest->frame_count - frame + 0x8000) & 0xFFFF) - 0x8000;
+    if (newest->frame_count < 0 || offset < -1 || offset > 1) continue;
+    if (now - newest->data_clock >= NO_LEAD_CLOCKS) continue;
+    long lead = now - newest->data_clock + (long)offset * length;
     if (lead < lowest) lowest = lead;
     if (lead > highest) highest = lead;
-    lane_late[p] = lead < 1 || lead > margin + limit;
+
+    int own = find_record(aligner, frame, now);
+    long own_lead = own < 0 ? 0 : now - aligner->frames[own].data_clock;
+    lane_late[p] = own_lead < 1 || own_lead > margin + limit;
     late += lane_late[p];
   }
 
@@ -273,6 +302,8 @@ static int decide_sources(cfec_chain_t *chain, cfec_read_frame_t *read, int reco
 }
 
 static void start_search(cfec_chain_t *chain) {
+  chain->resync_clock = chain->valid_clock;
+  chain->flush_after = chain->read_total;
   chain->read_state = CFEC_READ_SEARCH;
   chain->epoch++;
   chain->search_from = chain->valid_clock;
@@ -280,7 +311,6 @@ static void start_search(cfec_chain_t *chain) {
   chain->lost_run = 0;
   chain->resync_request = 0;
   chain->resyncs++;
-  memset(chain->lane_overflow, 0, sizeof(chain->lane_overflow));
 }
 
 static void push_read(cfec_chain_t *chain, const cfec_read_frame_t *read) {
@@ -306,7 +336,7 @@ static void frame_boundary(cfec_chain_t *chain) {
     for (int l = 0; l < CFEC_CORES; l++) served += previous->source[l] >= 0;
     chain->lost_run = served ? 0 : chain->lost_run + 1;
     if (chain->lost_run >= cfec_at_least_one(chain->config.lost_frames)) resync = 1;
-    if (late_lane_rule(chain, previous, now)) resync = 1;
+    if (late_lane_rule(chain, chain->next_frame, now)) resync = 1;
   }
 
   /* Next frame, read with the lanes as they are now */
@@ -379,6 +409,13 @@ static void synchronize(cfec_chain_t *chain) {
 }
 
 /* INTERLEAVER AND DECODER */
+static void take_drained(cfec_chain_t *chain) {
+  cfec_drained_block_t block;
+  while (cfec_decoder_pop(chain->decoder, &block)) {
+    cfec_output_block(&chain->output, &block, &chain->map[(block.user >> 3) & 1], block.user >> 4);
+  }
+}
+
 static void produce_frame(cfec_chain_t *chain, const cfec_read_frame_t *read) {
   const cfec_geometry_t *geometry = &chain->geometry;
   int n = chain->n;
@@ -435,7 +472,6 @@ static void produce_frame(cfec_chain_t *chain, const cfec_read_frame_t *read) {
     int write_index = first / rows_per_write;
     int count = rows_per_write * n;
     cfec_row_write_t write;
-    cfec_drained_block_t block;
 
     cfec_soft_to_marks(row_soft + first * n, count, read->reliability_threshold, hard, reliable);
     memset(&write, 0, sizeof(write));
@@ -448,11 +484,7 @@ static void produce_frame(cfec_chain_t *chain, const cfec_read_frame_t *read) {
     write.reliable = reliable;
     for (int i = 0; i < count; i++) write.erased |= row_erased[first * n + i];
     cfec_decoder_write(chain->decoder, &write);
-
-    while (cfec_decoder_pop(chain->decoder, &block)) {
-      cfec_output_block(&chain->output, &block, &chain->map[(block.user >> 3) & 1],
-                        block.user >> 4);
-    }
+    take_drained(chain);
   }
 
   free(trib_soft);
@@ -523,6 +555,14 @@ void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t
     produce_frame(chain, read);
     chain->read_produced++;
   }
+
+  /* The window flushes once the last frame before the gap is filled */
+  if (chain->flush_after >= 0 && chain->read_produced >= chain->flush_after) {
+    cfec_decoder_flush(chain->decoder);
+    take_drained(chain);
+    chain->flush_after = -1;
+  }
+  chain->last_valid_entry = chain->clock;
   chain->clock++;
   chain->valid_clock++;
 }
