@@ -76,7 +76,7 @@ module cfec_decoder_checker
     if (!rst_n) begin
       covered_older = '0;
       covered_newer = '0;
-      discarded = '0;
+      for (int store = 0; store < STORES; store++) discarded[store] = '0;
       slot_count = 0;
       check_entry = 0;
       clock = 0;
