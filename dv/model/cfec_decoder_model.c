@@ -65,6 +65,7 @@ struct cfec_decoder_model {
   int queue_count;
 
   cfec_activity_t activity;
+  long applying_flips;  /* flips of the last commit, written in the next issue slot */
 };
 
 /* HELPERS */
@@ -208,6 +209,7 @@ void cfec_decoder_reset(cfec_decoder_model_t *model) {
   model->interval = 0;
   model->queue_head = 0;
   model->queue_count = 0;
+  model->applying_flips = 0;
 }
 
 const cfec_code_t *cfec_decoder_code(const cfec_decoder_model_t *model) {
@@ -363,7 +365,7 @@ static void commit_decodes(cfec_decoder_model_t *model, long global_slot) {
     store_update(model, decode->newer, entry, decode->syndrome, global_slot);
     for (int f = 0; f < decode->decision.count; f++) {
       int position = decode->decision.position[f];
-      model->activity.flip_writes++;
+      model->applying_flips++;
       if (position >= n) {
         int column = position - n;
         newer_slot->flip[entry * n + column] ^= 1;
@@ -439,6 +441,11 @@ static void run_interval(cfec_decoder_model_t *model) {
   model->activity.intervals++;
   for (int s = 0; s < CFEC_ISSUE_SLOTS; s++) {
     long global_slot = interval * CFEC_ISSUE_SLOTS + s;
+
+    /* A commit is written into the window in the next issue slot, where the
+       design counts its flips */
+    model->activity.flip_writes += model->applying_flips;
+    model->applying_flips = 0;
 
     /* Gating on the registered zero flags. The flag of bank 4's store does
        not show its fill at slot 0. */

@@ -165,7 +165,7 @@ module cfec_window_tb;
     issue.bank_read = request.read;
     history[issued%HISTORY] = request;
 
-    if (slots == 10 && block >= 7) begin
+    if (slots == RETIRE_SLOT && block >= 7) begin
       control.drain_start = 1'b1;
       control.drain_slot  = slot_t'(wrap_slot(block - 7));
     end
