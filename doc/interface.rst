@@ -579,16 +579,19 @@ Flush
 When the deskew read side decides to resynchronize (for any cause in Deskew
 and lane reorder), the frame it has just read is the last before the
 synchronization gap, and all six of its blocks are filled. The window flushes
-from the clock after the write that completes the last of them until the first
-write of the next block.
+from the clock after the write that completes the last of them, or from the
+clock after the decision when that comes later, until the first write of the
+next block. At full size the decision always comes first. At reduced size the
+16 overhead clocks of a frame put the decision after that write.
 
 While the window flushes, the scheduler makes a forced shift in every clock in
 which no write arrives and slot 15 of the current interval is issued or has
 been issued. Like a completing write, a forced shift makes the next clock the
 shift clock, with slot 0 and the new roles. A forced shift takes no write. The
 filling slot that it passes over enters the window as W5, empty and
-start-marked, and the next slot becomes the filling slot. An empty slot is never filled, decoded, checked or drained, and
-every pair that holds one is never decoded. The block just before an empty
+start-marked, and the next slot becomes the filling slot. An empty slot is
+never filled, decoded, checked or drained, and every pair that holds one is
+never decoded. The block just before an empty
 slot is flagged by the last rule of Retirement, drain and flags, because its
 column pair was never checked.
 
