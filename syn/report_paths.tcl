@@ -4,8 +4,8 @@ load_design 1_synth.odb 1_synth.sdc
 # NAMED PATHS
 # Each entry is a label and the report_checks arguments that select the path.
 # Names follow the flattened instance paths of the synthesized top. Paths that
-# the resets would hide start at the commit and select registers of the
-# arbiter, because the resets are unbuffered until placement.
+# the resets would hide start at named registers of the arbiter, because the
+# resets are unbuffered until placement.
 proc cells_named {pattern} {
   return [get_cells -quiet $pattern]
 }
@@ -19,16 +19,21 @@ proc gate_enables {pattern} {
 }
 
 set commit_registers [cells_named {u_decoder.u_arbiter/commit*}]
-set select_registers [cells_named {u_decoder.u_arbiter/select*}]
+set budget_registers [cells_named {u_decoder.u_arbiter/budget*}]
+set grant_registers [cells_named {u_decoder.u_arbiter/committed*}]
 set paths [list \
-  "store zero flags to bank clock gates" \
-    [list -from $commit_registers -to [gate_enables {u_decoder.g_bank*u_bank/u_clock_gate.u_cell}]] \
-  "store zero flags to scheduler state" \
-    [list -from $commit_registers -to [cells_named {u_decoder.u_sched/gated*}]] \
+  "commit to store zero flags" \
+    [list -from $commit_registers -to [cells_named {u_decoder.u_store*zero*}]] \
+  "bank clock gate enables" \
+    [list -to [gate_enables {u_decoder.g_bank*u_bank/u_clock_gate.u_cell}]] \
+  "scheduler gating state" \
+    [list -to [cells_named {u_decoder.u_sched/gated*}]] \
   "store read selects" \
     [list -to [cells_named {u_decoder.u_store/read_syndromes*}]] \
   "arbiter budget scan" \
-    [list -from $select_registers -to [cells_named {u_decoder.u_arbiter/committed*}]] \
+    [list -from $budget_registers -to [cells_named {u_decoder.u_arbiter/select_admitted*}]] \
+  "arbiter select loop" \
+    [list -from $grant_registers -to $grant_registers] \
   "deframer payload shift" \
     [list -to [cells_named {u_deframer/packed_bits*}]] \
   "enh_strobe to quantizer set loads" \
