@@ -4,7 +4,11 @@ Design review
 The plan was read by reviewers who had no part in it, with only the
 requirements and the plan in hand. They worked concrete cases through it and
 reported faults they could show. A second reading of the plan added the cases
-from R10 on. Each row gives the failing case, its severity, the fix in the
+from R10 on. R17 to R21 come from one reviewer who had no part in the closure
+changes (the registered zero test, the two-stage budget and the window flush)
+and read them against the requirements, the plan and the specification. R22 to
+R27 are rules that the specification had left open, found by failing cases and
+by reading, and decided as a user of the block would expect. Each row gives the failing case, its severity, the fix in the
 plan or the specification, and the test or run that covers it. The last column
 gives the result of the latest run of ``make lint elab test`` on the design,
 and of ``make formal``, ``make sweep`` and ``make synth`` where named.
@@ -25,8 +29,8 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        so either its zero check sees fill data or column syndromes are lost.
      - serious
      - Eight stores. The retiring store stays out of the rotation for one
-       interval, is checked at slot 10 and cleared, then becomes the column
-       accumulator.
+       interval, is checked and cleared at the retirement slot (13), then
+       becomes the column accumulator.
      - ``decoder_noiseless_n32`` and ``decoder_noiseless_n128`` compare every drained row with the C model and require no flag after the start; the decoder checker recomputes every store entry (every clock at N = 32); the store invariant is proved at 8 by 8 (``make formal``)
      - passes
    * - R2
@@ -94,12 +98,12 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        half never commits.
      - minor
      - COMMIT_BUDGET is at least 2, chosen by the sweep.
-     - ``make sweep``: P = 2, 4 and 8 are 0.249, 0.104 and 0.014 dB above an unlimited budget, so the RTL uses 8
-     - run
+     - ``make sweep``: with the two-stage budget, P = 2, 4, 8 and 16 are 0.289, 0.142, 0.056 and 0.001 dB above an unlimited budget with reliability marks (0.274, 0.145, 0.040 and 0.000 dB without)
+     - run; the rule now picks 16 where the marks are used, and the RTL keeps 8 (known issue)
    * - R10
      - The next read of an entry clears a touched flag before a stale decode
-       of that entry commits, when the read-to-commit depth (10 slots) exceeds
-       the read period (8 slots), so the second decode flips the corrected bit
+       of that entry commits, when the read-to-commit depth (10 slots then,
+       11 now) exceeds the read period (8 slots), so the second decode flips the corrected bit
        back.
      - serious
      - No touched flag. Each decode in flight is stale once any update of its
@@ -174,3 +178,120 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        strobe of group g, the factor of group g+1.
      - ``top_qpsk_factor_swing_n32`` (short groups and factor steps at the top level against the C model); ``combiner_n32`` and ``combiner_n128``; ``top_qpsk_mode_change_n32`` and ``top_qpsk_mode_round_trip_n32`` (applies inside a group)
      - passes; the lag on a factor step and the short-group bias stay as known issues
+   * - R17
+     - The last block before a flush leaves unflagged. Forced shifts carry the
+       last block of a frame read before a resynchronization down to W0 with an
+       empty slot above it, so its column pair is never decoded or checked, and
+       no start mark follows it. A row miscorrected to a zero syndrome then
+       leaves wrong and unflagged.
+     - serious
+     - A forced shift passes over the filling slot, which enters the window
+       empty and start-marked, so the block before it is flagged by the
+       successor rule. The model does the same.
+     - ``decoder_flush_n32`` (the block before the gap leaves flagged); ``top_qpsk_slip_resync_noisy_n128`` (automatic resynchronization near the threshold, every unflagged block against the payload); the scheduler proof (a block before an empty or start-marked slot leaves flagged)
+     - STATUS_R17
+   * - R18
+     - The flush races the fill stream. With three cores a block takes about
+       21 clocks, so a shift forced 16 clocks after the last one can cut the
+       sixth block of a frame in two, and a cut interval skips its retirement
+       check, clear and drain.
+     - serious
+     - The flush starts only after the completing write of the frame's last
+       block (or the decision, when later). A forced shift needs the 16 slots
+       of the interval issued and a clock with no write, and the first write
+       of the next block ends the flush. Roles, stores, the hard-decision
+       preload and the drain follow one shift event, and every interval has
+       16 consecutive slots, which the scheduler checker asserts.
+     - ``top_qpsk_three_core_resync_n128``; ``top_qpsk_resync_reset_after_n128`` and ``top_qpsk_resync_reset_before_n128`` (``rst_n`` a few clocks after and before the decision); ``decoder_flush_n32``; the scheduler proof (16 consecutive slots per interval, the forced-shift rule)
+     - STATUS_R18
+   * - R19
+     - The two one-clock moves stack. With the budget stage the last late
+       commit lands one slot later, and a registered zero flag shows it two
+       slots later still. A retirement check moved by less discards a crossing
+       update that makes the retiring pair nonzero, and its successor leaves
+       wrong and unflagged while the store proof still holds.
+     - serious
+     - One retirement slot, RETIRE_SLOT = 13 (10 slots to the select stage, one
+       budget stage, two slots of zero-flag latency), in the specification, the
+       model and the RTL. The decoder checker asserts that no commit addresses
+       a store at or after its retirement check.
+     - ``decoder_late_n32`` (a late bank 1 commit makes the retiring pair nonzero, both blocks leave flagged); the checker assertion in every decoder and top-level case
+     - STATUS_R19
+   * - R20
+     - A registered zero flag sees a commit or not depending on idle clocks,
+       because commits were applied in the clock after an advance, and gating
+       follows it.
+     - serious
+     - Commits are applied only in issue slots, and the zero flags are loaded
+       only in issue slots, so a flag at slot s shows the updates that landed
+       up to slot s-3. Bank 4 is never gated at slot 0, because its store took
+       fill writes up to the shift. The specification states the rules in
+       slots.
+     - ``decoder_idle_n32`` (idle clocks before writes 0, 1 and 15 of every block) and ``decoder_gaps_n32``, bit for bit against the model
+     - STATUS_R20
+   * - R21
+     - A registered clock-gate enable lags the first read of a bank that was
+       gated for the whole last interval, so its tile 0 decodes are lost.
+     - serious
+     - The enable is a flop that opens one clock early for every bank with a
+       ready pair, before slot 0 and before slot 8, and then follows the
+       reads. The read enable stays the functional gate.
+     - the engine bank checker (every read is taken and every decode moves on through the gate) in every decoder and top-level case; the scheduler proof (the enable leads the read); ``top_qpsk_target3_n128`` with gating at 8.7 dB
+     - STATUS_R21
+   * - R22
+     - A data clock whose symbols entered on both sides of an apply load, with
+       ports skewed by part of a clock or with idle clocks, is demapped with an
+       undefined set.
+     - minor
+     - Every sample word takes the active set of the clock in which it
+       enters. The front end is 8 clocks deep with idle clocks counted, and a
+       data clock that straddles the load is substituted.
+     - ``top_qpsk_mode_change_offset_n32``, ``top_qpsk_mode_change_gaps_n32``, ``top_mix1_n32``, ``top_mix2_n32``, ``top_mix3_n32``, ``top_mix6_n32``
+     - STATUS_R22
+   * - R23
+     - ``presetn`` in the clocks after an apply loads leaves open which set
+       governs the samples that entered between the load and the reset.
+     - minor
+     - ``presetn`` acts like a load of the reset values in its first low
+       clock and drops a pending apply. Words that entered before it keep their
+       set, and a change of modulation or core count made by it sends the
+       aligners to hunt.
+     - ``top_qpsk_presetn_at_load_n32``, ``top_qpsk_presetn_after_load_n32``, ``top_qpsk_presetn_in_apply_n32``
+     - STATUS_R23
+   * - R24
+     - A core-count apply before synchronization. A boundary of the
+       unsynchronized read-side timer within the 8 clocks before the aligners
+       hunt bounds the core IDs by the new count while a lane still holds an ID
+       at or above it, and ``ID_ALARM`` rises for a few clocks.
+     - minor
+     - The count that bounds an ID is the one that the samples at the read
+       side entered with, at every boundary of the timer.
+     - ``deskew_n32`` (core-count change just before synchronization); ``top_qpsk_gap_apply_n32``, ``top_qpsk_gap_apply_early_n32`` and ``top_qpsk_gap_apply_late_n32`` (no alarm)
+     - STATUS_R24
+   * - R25
+     - Core IDs are not found with the default settings at the 16QAM
+       threshold, because every marker with a bit error restarts the run.
+     - serious
+     - The ID is read only from markers of frames whose alignment word
+       matched and whose ID field and its check bits are right. Other markers
+       neither extend nor restart the run. The marker format is unchanged.
+     - ``top_qam16_noisy_n128`` with the default settings; ``model_core_id_qam16_n128`` (frames until every ID is accepted at 14.7 dB); ``top_qam16_core_id_n32``; ``aligner_n32`` and ``aligner_n128``
+     - STATUS_R25
+   * - R26
+     - With ``FAULT_EXIT`` at 1, a core that is bad for one group, followed by
+       a group shorter than 8 valid clocks, is never erased.
+     - minor
+     - The fault states of groups that no set change took are ORed until a
+       set takes them.
+     - ``combiner_n32`` and ``combiner_n128`` (a fault followed by short groups); ``top_qpsk_fault_short_group_n32``
+     - STATUS_R26
+   * - R27
+     - The skew-overflow rule spoke of the spread of locked lanes while the
+       design counted leads outside 1 to READ_MARGIN plus the limit.
+     - minor
+     - One rule. Frame R is decided at its own read time over the lanes that
+       wrote R-1 since they locked, with the lead of each lane's newest start.
+       Within the limit the read side resynchronizes, and beyond it the late
+       lanes are in overflow.
+     - ``top_qpsk_slip_repeat_n32``, ``top_qpsk_skew_overflow_n32``, ``deskew_n32``
+     - STATUS_R27

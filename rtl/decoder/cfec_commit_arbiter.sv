@@ -164,7 +164,7 @@ module cfec_commit_arbiter
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_decode_bank
     for (genvar lane = 0; lane < ENGINE_LANES; lane++) begin : g_decode_lane
-      logic [1:0] budget_valid;
+      logic [1:0] budget_flip_valid;
       logic [1:0] budget_row_part;
       row_t [1:0] budget_offset;
       logic [1:0] select_valid;
@@ -174,7 +174,7 @@ module cfec_commit_arbiter
       logic [ENGINE_LANES-1:0] near_row;
 
       for (genvar index = 0; index < 2; index++) begin : g_flip
-        assign budget_valid[index] = budgeting[bank][lane].flip[index].valid;
+        assign budget_flip_valid[index] = budgeting[bank][lane].flip[index].valid;
         assign budget_row_part[index] = budgeting[bank][lane].flip[index].row_part;
         assign budget_offset[index] = budgeting[bank][lane].flip[index].offset;
         assign select_valid[index] = selecting[bank][lane].flip[index].valid;
@@ -209,7 +209,7 @@ module cfec_commit_arbiter
         cfec_arbiter_flip_decode #(
             .ROW_PART(1'b1)
         ) u_decode (
-            .flip_valid   (budget_valid),
+            .flip_valid   (budget_flip_valid),
             .flip_row_part(budget_row_part),
             .flip_offset  (budget_offset),
             .tile         (budget_tile),
@@ -224,7 +224,7 @@ module cfec_commit_arbiter
         cfec_arbiter_flip_decode #(
             .ROW_PART(1'b0)
         ) u_budget (
-            .flip_valid   (budget_valid),
+            .flip_valid   (budget_flip_valid),
             .flip_row_part(budget_row_part),
             .flip_offset  (budget_offset),
             .tile         (budget_tile),
