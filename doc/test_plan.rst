@@ -550,8 +550,10 @@ at a time with ``MUTANT_JOBS=4``.
 A row is killed only when its test stops on its own checks, an assertion or
 its cycle watchdog. A build error, a build time-out or a test time-out is never
 a kill. Each row is run against the smallest test that reaches its line: the
-unit test of its module, and a decoder case for the scheduler and the commit
-arbiter, which have no testbench of their own.
+unit test of its module, and a decoder case for the scheduler, which has no
+testbench of its own. Rows in the budget stage of the commit arbiter run
+against ``arbiter_budget``, and rows elsewhere in the arbiter against
+``arbiter_n32``.
 
 A row that no test can kill is proved equivalent with eqy, and
 ``make mutants`` proves it again on every run. At most two rows may be waived,
