@@ -570,3 +570,9 @@ designs, and are proved by induction to depth 5 in the partitions that read
 them. As a check of the configuration, run on m15 (the ``full_1`` compare
 inverted outside reset) it finds the ``frame_offset`` partition not
 equivalent.
+
+m37 inverts the three-core flag that the scheduler passes from a block's fill
+to its descriptor. The decoder only carries this flag, and the decoder
+testbench used to hold it low, so the fault survived ``decoder_errors_n32``.
+The testbench now changes the flag every two blocks and checks it on every
+descriptor against the block that was filled, which kills the row.

@@ -652,8 +652,13 @@ static int get_bit(const svBitVecVal *vector, int index) {
   return (vector[index / 32] >> (index % 32)) & 1;
 }
 
+/* The decoder only carries the core count of a block to its descriptor, so
+   the stimulus alternates it every two blocks to show a mixed-up descriptor */
+static int three_core_of(int user) { return (user >> 1) & 1; }
+
 int tb_next_write(int *gap, int *reset_clocks, int *flush, svBitVecVal *soft, int *write_index,
-                  int *block_start, int *frame_start, int *erased, int *discontinuity) {
+                  int *block_start, int *frame_start, int *erased, int *discontinuity,
+                  int *three_core) {
   if (tb.block_index >= tb.blocks) return 0;
 
   generate_write(gap, reset_clocks, flush);
@@ -668,6 +673,7 @@ int tb_next_write(int *gap, int *reset_clocks, int *flush, svBitVecVal *soft, in
   *frame_start = tb.write.frame_start;
   *erased = tb.write.erased;
   *discontinuity = tb.write.discontinuity;
+  *three_core = three_core_of(tb.write.user);
   return 1;
 }
 
@@ -708,7 +714,7 @@ void tb_reset(void) {
 }
 
 /* DPI: CHECKS */
-void tb_block(int flagged, int frame_start) {
+void tb_block(int flagged, int frame_start, int three_core) {
   if (tb.have_expected && tb.next_group != 0) {
     fail("block %ld descriptor after %d of its row groups", tb.expected.number, tb.next_group);
   }
@@ -770,6 +776,10 @@ void tb_block(int flagged, int frame_start) {
   if (frame_start != tb.expected.frame_start) {
     fail("block %ld frame start %d, expected %d", tb.expected.number, frame_start,
          tb.expected.frame_start);
+  }
+  if (three_core != three_core_of(tb.expected.user)) {
+    fail("block %ld three-core flag %d, expected %d", tb.expected.number, three_core,
+         three_core_of(tb.expected.user));
   }
 }
 

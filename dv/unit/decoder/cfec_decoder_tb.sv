@@ -24,7 +24,8 @@ module cfec_decoder_tb;
     output int                 block_start,
     output int                 frame_start,
     output int                 erased,
-    output int                 discontinuity
+    output int                 discontinuity,
+    output int                 three_core
   );
   import "DPI-C" function void tb_write_applied();
   import "DPI-C" function void tb_completed(input int clock);
@@ -35,7 +36,8 @@ module cfec_decoder_tb;
   import "DPI-C" function void tb_reset();
   import "DPI-C" function void tb_block(
     input int flagged,
-    input int frame_start
+    input int frame_start,
+    input int three_core
   );
   import "DPI-C" function void tb_drain(
     input int                  clock,
@@ -147,7 +149,7 @@ module cfec_decoder_tb;
         tb_protocol_error(int'(block.valid), int'(drain.valid), int'(drain.row_group));
       end
       if (drain.valid && drain.row_group == 0) begin
-        tb_block(int'(block.flagged), int'(block.frame_start));
+        tb_block(int'(block.flagged), int'(block.frame_start), int'(block.three_core));
       end
 
       if (drain.valid) tb_drain(clock_count(), int'(drain.row_group), drain.bits, drain.flips);
@@ -174,6 +176,7 @@ module cfec_decoder_tb;
   int frame_start;
   int erased;
   int discontinuity;
+  int three_core;
   int errors;
 
   initial begin
@@ -204,7 +207,8 @@ module cfec_decoder_tb;
         block_start,
         frame_start,
         erased,
-        discontinuity
+        discontinuity,
+        three_core
     ) != 0) begin
       // Idle clocks, the first one carrying a flush
       for (int i = 0; i < gap; i++) begin
@@ -231,6 +235,7 @@ module cfec_decoder_tb;
       fill.frame_start <= frame_start != 0;
       fill.erased <= erased != 0;
       fill.discontinuity <= discontinuity != 0;
+      fill.three_core <= three_core != 0;
       tb_write_applied();
     end
 
