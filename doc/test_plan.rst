@@ -550,8 +550,10 @@ at a time with ``MUTANT_JOBS=4``.
 A row is killed only when its test stops on its own checks, an assertion or
 its cycle watchdog. A build error, a build time-out or a test time-out is never
 a kill. Each row is run against the smallest test that reaches its line: the
-unit test of its module, and a decoder case for the scheduler and the commit
-arbiter, which have no testbench of their own.
+unit test of its module, and a decoder case for the scheduler, which has no
+testbench of its own. Rows in the budget stage of the commit arbiter run
+against ``arbiter_budget``, and rows elsewhere in the arbiter against
+``arbiter_n32``.
 
 A row that no test can kill is proved equivalent with eqy, and
 ``make mutants`` proves it again on every run. At most two rows may be waived,
@@ -568,3 +570,9 @@ designs, and are proved by induction to depth 5 in the partitions that read
 them. As a check of the configuration, run on m15 (the ``full_1`` compare
 inverted outside reset) it finds the ``frame_offset`` partition not
 equivalent.
+
+m37 inverts the three-core flag that the scheduler passes from a block's fill
+to its descriptor. The decoder only carries this flag, and the decoder
+testbench used to hold it low, so the fault survived ``decoder_errors_n32``.
+The testbench now changes the flag every two blocks and checks it on every
+descriptor against the block that was filled, which kills the row.
