@@ -119,13 +119,12 @@ static int find_record(const cfec_aligner_t *aligner, int frame_count, long befo
   return -1;
 }
 
-/* Valid clock in which data clock d of a frame was complete in the lane, or
-   LONG_MAX when it has not arrived */
+/* Valid clock in which the lane wrote data clock d of a frame, or LONG_MAX
+   when it has not arrived */
 static long data_clock_written(const cfec_chain_t *chain, const cfec_symbol_stream_t *stream,
                                int modulation, long start, int d) {
-  int per_clock = cfec_symbols_per_clock(&chain->geometry, modulation);
-  long last = start + cfec_overhead_symbols(modulation) + (long)(d + 1) * per_clock - 1;
-  return last < stream->length ? stream->clock[last] : LONG_MAX;
+  long written = cfec_data_clock_written(&chain->geometry, modulation, stream, start, d);
+  return written < 0 ? LONG_MAX : written;
 }
 
 static void mark_unlocked(cfec_aligner_t *aligner, int epoch, long clock) {
@@ -176,12 +175,14 @@ static void switch_front(cfec_chain_t *chain) {
 
   chain->front_config = *next;
   chain->front_pending = 0;
-  if (!changed) return;
   for (int p = 0; p < CFEC_CORES; p++) {
     cfec_aligner_t *aligner = &chain->aligner[p];
+
+    /* A stopped core's aligner is held in reset, so it hunts when enabled again */
+    if (!changed && front_enabled(chain, p)) continue;
     if (aligner->state == CFEC_LOCK) {
       mark_unlocked(aligner, aligner->lock_epoch, chain->valid_clock);
-      chain->lock_losses += lane_enabled(chain, p);
+      chain->lock_losses += changed && lane_enabled(chain, p);
     }
     cfec_aligner_hunt(aligner, chain->stream[p].length);
   }
@@ -201,6 +202,15 @@ void cfec_chain_apply(cfec_chain_t *chain, const cfec_config_t *config) {
   if (chain->apply_pending) return;
   chain->pending_config = *config;
   chain->apply_pending = 1;
+}
+
+void cfec_chain_interface_reset(cfec_chain_t *chain, long first_clock) {
+  if (chain->front_pending && chain->front_switch <= first_clock) switch_front(chain);
+  cfec_config_reset(&chain->config);
+  chain->apply_pending = 0;
+  chain->front_next = chain->config;
+  chain->front_pending = 1;
+  chain->front_switch = first_clock + 1;
 }
 
 void cfec_chain_resync(cfec_chain_t *chain) {

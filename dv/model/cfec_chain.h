@@ -101,6 +101,10 @@ void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t
 /* Shadow set moved to the active set at the next read-side frame boundary */
 void cfec_chain_apply(cfec_chain_t *chain, const cfec_config_t *config);
 
+/* presetn low from first_clock. The reset set governs the words from the next
+   clock, and a load that has not reached the words by then is dropped. */
+void cfec_chain_interface_reset(cfec_chain_t *chain, long first_clock);
+
 /* CTRL.RESYNC */
 void cfec_chain_resync(cfec_chain_t *chain);
 

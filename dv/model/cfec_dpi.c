@@ -152,16 +152,9 @@ void cfec_dpi_hold(int on) { dpi_hold = on; }
 
 void cfec_dpi_resync(void) { cfec_chain_resync(&dpi_chain); }
 
-/* presetn puts the shadow and the active set back to their reset values. The
-   reset values govern the words from the next clock on, and a load that has
-   not reached the words yet is dropped with the pending apply. */
-void cfec_dpi_interface_reset(void) {
-  cfec_config_reset(&dpi_chain.config);
-  dpi_chain.apply_pending = 0;
-  dpi_chain.front_next = dpi_chain.config;
-  dpi_chain.front_pending = 1;
-  dpi_chain.front_switch = dpi_chain.clock;
-}
+/* Called between the model's step for the first clock in which the design
+   samples presetn low and the step after it */
+void cfec_dpi_interface_reset(void) { cfec_chain_interface_reset(&dpi_chain, dpi_chain.clock - 1); }
 
 /* READ SIDE */
 /* Stream frames finished before the last rst_n */

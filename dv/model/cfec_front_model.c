@@ -389,6 +389,15 @@ static int alignment_match(const cfec_config_t *config, const cfec_symbol_stream
   return __builtin_popcountll(difference) <= config->aw_tolerance;
 }
 
+/* The lane writes a data clock with the word after the one holding its first
+   symbol, so at frame offset 0 the write comes one valid clock after the word */
+long cfec_data_clock_written(const cfec_geometry_t *geometry, int modulation,
+                             const cfec_symbol_stream_t *stream, long frame_start, int data_clock) {
+  long first = frame_start + cfec_overhead_symbols(modulation) +
+               (long)data_clock * cfec_symbols_per_clock(geometry, modulation);
+  return first < stream->length ? stream->clock[first] + 1 : -1;
+}
+
 static void record_frame(cfec_aligner_t *aligner, const cfec_config_t *config,
                          const cfec_geometry_t *geometry, const cfec_symbol_stream_t *stream,
                          long start, int matched) {
@@ -428,12 +437,7 @@ static void record_frame(cfec_aligner_t *aligner, const cfec_config_t *config,
   frame->frame_count = aligner->frame_count;
   frame->core_id = aligner->accepted_id;
   frame->lock_epoch = aligner->lock_epoch;
-  frame->data_clock = -1;
-  {
-    long last = start + cfec_overhead_symbols(modulation) +
-                cfec_symbols_per_clock(geometry, modulation) - 1;
-    if (last < stream->length) frame->data_clock = stream->clock[last];
-  }
+  frame->data_clock = cfec_data_clock_written(geometry, modulation, stream, start, 0);
 }
 
 void cfec_aligner_advance(cfec_aligner_t *aligner, const cfec_config_t *config,
@@ -442,9 +446,8 @@ void cfec_aligner_advance(cfec_aligner_t *aligner, const cfec_config_t *config,
 
   /* Complete data-clock stamps of recent frames */
   for (int k = aligner->frame_total - 1; k >= 0 && aligner->frames[k].data_clock < 0; k--) {
-    long last = aligner->frames[k].start + cfec_overhead_symbols(config->modulation) +
-                cfec_symbols_per_clock(geometry, config->modulation) - 1;
-    if (last < stream->length) aligner->frames[k].data_clock = stream->clock[last];
+    aligner->frames[k].data_clock =
+        cfec_data_clock_written(geometry, config->modulation, stream, aligner->frames[k].start, 0);
   }
 
   while (1) {

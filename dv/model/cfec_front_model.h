@@ -151,7 +151,7 @@ enum { CFEC_HUNT = 0, CFEC_CHECK = 1, CFEC_LOCK = 2 };
 
 typedef struct cfec_aligned_frame {
   long start;            /* symbol index of the frame start in the core stream */
-  long data_clock;       /* input clock in which data clock 0 completes */
+  long data_clock;       /* valid clock in which data clock 0 is written */
   long unlocked;         /* valid clock in which the lane left lock, LONG_MAX while locked */
   int modulation;        /* active when the frame was found */
   int frame_count;
@@ -184,6 +184,11 @@ typedef struct cfec_symbol_stream {
   long length;
   long capacity;
 } cfec_symbol_stream_t;
+
+/* Valid clock in which a lane writes data clock d of a frame, -1 before its
+   first symbol has arrived */
+long cfec_data_clock_written(const cfec_geometry_t *geometry, int modulation,
+                             const cfec_symbol_stream_t *stream, long frame_start, int data_clock);
 
 void cfec_aligner_reset(cfec_aligner_t *aligner);
 

@@ -101,6 +101,7 @@ module cfec_top_tb;
   int             errors;
   bit             datapath_hold;  // sequence request to hold rst_n low
   bit             model_rst_n;
+  bit             model_presetn;
   int             backpressure_percent;
   longint         tready_low_clock;
   longint         tready_low_clocks;
@@ -138,6 +139,11 @@ module cfec_top_tb;
       bit next_rst_n;
       next_rst_n = !datapath_hold;
       if (clock_count == model_apply_clock) apply_model_mode();
+
+      // presetn is taken here and not where it is driven, so the model sees it
+      // after its step for the first low clock whatever the process order
+      if (model_presetn && !presetn) cfec_dpi_interface_reset();
+      model_presetn <= presetn;
       cfec_dpi_clock(int'(next_rst_n), next_valid, next_strobe, next_i, next_q, next_factor);
       if (cfec_dpi_event(0) != resyncs_seen) begin
         resyncs_seen <= cfec_dpi_event(0);
@@ -340,7 +346,6 @@ module cfec_top_tb;
     mark = '{kind: BEAT_DATA, default: '0};
     mark.kind = BEAT_INTERFACE_RESET;
     presetn <= 1'b0;
-    cfec_dpi_interface_reset();
     @(posedge clk);
     scoreboard.push(mark);
     repeat (RESET_CLOCKS - 1) @(posedge clk);
@@ -674,6 +679,7 @@ module cfec_top_tb;
     clock_count       = 0;
     datapath_hold     = 1'b1;
     model_rst_n       = 1'b0;
+    model_presetn     = 1'b0;
     model_open        = 1'b0;
     rst_n             = 1'b0;
     presetn           = 1'b0;
