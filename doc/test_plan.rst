@@ -280,16 +280,17 @@ after a shift included, and at N = 128 a budget drop too.
    * - reliability rule
      - ``decoder_marks_n32``, ``decoder_long_n32``
      - ``c_reliable_reject``
-   * - rule 1, stale drop by a touched entry, by the commit one slot earlier,
-       and across a shift
+   * - rules 1 and 3, early stale drop by a touched entry, late stale drop by
+       the commits one and two slots earlier, and across a shift
      - ``decoder_errors_n32``, ``decoder_long_n32``, ``decoder_errors_n128``,
        ``arbiter_n32``
-     - ``c_stale_drop_touched``, ``c_stale_drop_last_commit``,
-       ``c_stale_drop_across_shift``
+     - ``c_stale_drop_touched``, ``c_late_drop_two_slots``,
+       ``c_late_drop_two_slots_across_shift``, ``c_late_drop_one_slot``,
+       ``c_late_drop_one_slot_across_shift``
    * - rule 2, flip budget
      - ``decoder_long_n128``
      - ``c_budget_drop``
-   * - rule 3, same-slot rule on the diagonal tile
+   * - rule 4, same-slot rule on the diagonal tile
      - ``decoder_long_n128``, ``arbiter_n32``
      - ``c_same_slot_drop``
    * - W0 flag after a bank 0 column-part flip

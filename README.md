@@ -129,12 +129,12 @@ run recorded under Verification.
 | Feature | State |
 |---|---|
 | LLR combiner, QPSK and 16QAM max-log demapping, 3-bit soft bits, erasures | built, unit tested, top level in both modulations; no sample delay line, soft bits leave 2 clocks after the sample ports |
-| Channel-quality tracker, EWMA, enhancement-factor correction, core fault | built, unit tested; the factor strobed with a group sets the thresholds of the next group |
-| Frame aligner, lock hysteresis, core ID and frame count | built, unit tested |
-| Deskew, remap, substitution, resynchronization rules | built, unit tested, top level with swap, slip and maximum skew |
+| Channel-quality tracker, EWMA, enhancement-factor correction, core fault | built, unit tested; the factor strobed with a group sets the thresholds of the next group, and a fault in a group that a held set skipped is still erased |
+| Frame aligner, lock hysteresis, core ID and frame count | built, unit tested; core IDs come only from markers whose alignment word matched and whose ID field checks, so they are found with the default settings at the 16QAM threshold |
+| Deskew, remap, substitution, resynchronization rules | built, unit tested, top level with swap, slip and maximum skew; every resynchronization is reported to the decoder, which flushes the window |
 | Cross-core interleaver, four and three cores | built, unit tested, top level with three cores |
-| Window decoder, 80 engines, full window, arbitration, W0 rule | built, bit-exact with the C model at both sizes |
-| Zero-syndrome skip, bank gating, early end | built, bit-exact with the C model |
+| Window decoder, 80 engines, full window, arbitration, W0 rule | built, bit-exact with the C model at both sizes; the budget has a pipeline stage of its own (DECODE_DEPTH = 11), and forced shifts keep the cadence through a resynchronization |
+| Zero-syndrome skip, bank gating, early end | built, bit-exact with the C model; the zero flags are registered and the gating decisions fall on fixed slots, and each bank's clock-gate enable is a flop that leads the read |
 | Deframer, output FIFO, truncation, reset rules | built, unit tested, top level |
 | APB4 registers, shadow configuration, counters, interrupts | built, unit tested, top level; modulation changes under traffic pass at both sizes and core-count changes at N = 32, while the full-size core-count case has not been run since its fix (Known issues) |
 | Syndrome store invariant | proved by induction at 8 by 8 (`make formal`), asserted in simulation at both sizes |
@@ -174,14 +174,14 @@ clocks, so its latency is printed but not checked.
 | Unit and top-level tests in `dv/tests.list` | 97 passed and 8 known issues in the last `.ci/run` on eight cores (the seven apply-boundary and `presetn` cases below and `top_qpsk_resync_n128`), with every core-count case passing | `make test` |
 | Full-size decoder smoke case with errors (`decoder_smoke_errors_n128`) | passed in the last full `make test` before it moved out of CI, on the earlier compile flags | `make test-full` |
 | Decoder against the C model, bit for bit, N = 32 and 128 | passes, including the review cases | `make test` (`decoder_*`) |
-| Commit arbiter against a slot-by-slot reference of Arbitration rules 1 to 4, N = 32 | passes, with touched, late (also after a shift) and same-slot drops | `make test` (`arbiter_n32`) |
+| Commit arbiter against a slot-by-slot reference of Arbitration rules 1 to 5, N = 32 | passes, with early and late stale drops (also after a shift), the budget and same-slot drops | `make test` (`arbiter_n32`) |
 | Top level against the C model, bit for bit, N = 128 | 16 cases pass (QPSK and 16QAM, noisy, maximum skew, three cores in both modulations, swap with a slip, a core that dies and returns, a stall pattern, both resets, a modulation change, a round trip through the shadow registers and a core-count change); the software resynchronization case is a known issue | `make test` (`top_*_n128`) |
 | Component code against galois, m = 8 and 6 | passes | `make test` (`code_galois`) |
 | Combiner against a NumPy max-log demapper | passes | `make test` (`combiner_numpy`) |
 | Syndrome store invariant at 8 by 8 | proved by k-induction, one task per store | `make formal` |
-| Drain starts a fixed 12 clocks after the completing write, scheduler at N = 32, with free zero flags, gating, early end and marks | proved by abc pdr | `make formal` |
+| Drain starts a fixed 15 clocks (RETIRE_SLOT + 2) after each completing write or forced shift, scheduler at N = 32, with free zero flags, gating, early end, flush strobes and marks; also 16 consecutive slots per interval, the forced-shift rule, a clock-gate enable that leads the read, and a flagged block before an empty or start-marked slot | proved by abc pdr | `make formal` |
 | Output stage at N = 8: beats written and dropped by the specification's rules, passed once and in order, one `tlast` per frame, through backpressure, truncation and both resets | proved by k-induction (depth 5) | `make formal` |
-| No position flipped twice by overlapping decodes or by two ports in one clock, commit arbiter and syndrome store at N = 16 | passes a bounded run of depth 17 (decodes read up to 3 slots apart), see Known issues | `make formal` |
+| No position flipped twice by overlapping decodes or by two ports in one clock, commit arbiter and syndrome store at N = 16 | proved by k-induction (depth 3, bitwuzla) with invariants that every decode in flight carries the stale mark that drops it; the harness also runs in Verilator with random inputs (`flip_order_n16`) | `make formal`, `make test` |
 | Line, branch and cover-point coverage of the N = 32 and unit runs | 462 of 463 lines and 750 of 752 branches, and 72 of the 73 planned cover points hit, with `c_budget_drop` excluded with its reason (Known issues). These are the databases of the last `.ci/run`, merged again after the waiver of the lost count's saturation was moved to its new line | `make coverage` |
 | Mutants, 30 deliberate test bugs in `mutants/ci.list` (m23 and m31 to m35 dropped, m36 drawn) | 28 killed by their tests in the last `.ci/run`, m14 proved equivalent with eqy (`mutants/m14.eqy`), m16 waived (Known issues). m06 runs against `arbiter_budget`, because the budget lanes it changes are not built at N = 32 any more | `make mutants` |
 | Synthesized output stage (N = 32) started from X in Icarus: both resets low for 16 clocks with idle inputs, then tvalid, tlast, tuser, tkeep and the status outputs must be 0 or 1 on each of the 256 clocks from the release | passes from the first clock after the release | `make gate GATE_TOP=cfec_output_stage` |
@@ -500,30 +500,22 @@ The blocks not yet in the table stand as follows:
 
 | Item | Reason |
 |---|---|
-| Blocks held through a software resynchronization | in the model, a resynchronization in clean traffic (`top_qpsk_resync_n128`) lets about six blocks leave unflagged about 330 clocks after their last input symbol. The specification's Latency section exempts them, but target 1 as the requirements state it is missed for them. |
-| ID alarm on a core-count apply before synchronization | the bound on a core ID is the number of cores enabled at the last read-side frame boundary (`top_qpsk_core_count_alarm_n32` keeps a lane with ID 3 enabled through the apply to three cores and raises no alarm). The read side's timer also makes boundaries while it is not synchronized, and an apply then loads in the next clock. If a boundary falls within the 8 clocks before the aligners go back to hunt, a lane that still holds an ID at or above the new count raises `ID_ALARM` for a few clocks. The model checks IDs only at frame decisions and raises none. This was found by reading and has not been run. |
 | Full-size top not synthesized | `make synth SYN_BUILD=full SYN_TOP=cfec_top` has been stopped twice on a loaded machine (load average 20 to 40 for most of each run). The first attempt was stopped after 57 minutes at the end of coarse synthesis. The second reached ABC after 36 minutes at a peak of 4.8 GB, mapped all 49 modules in 88 minutes, and was stopped after 2:03:30 in the clean-up that follows, before the netlist was written (Synthesis, Full-size top). The full size was then synthesized unit by unit (Synthesis), every unit of the top on its own, which adds up to about 3.7 million cells with every copy counted. The top's own wiring and the paths between units are not timed at full size. |
 | Reduced top fails setup at WC | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -34.2 ps at WC (+1,279.8 ps at BC) on the path from the arbiter's `commit_base` through the store's zero flags and the scheduler's gating into the `touched` flags of the store entries. It is the path that fails at full size (Zero-flag path at full size). That run was made before the store's port select and tile gating were restructured, and the reduced top has not been synthesized since. The flip-tile path that failed before has +568.4 ps at WC. The named paths (store zero flags, read selects, budget scan, deframer shift, `enh_strobe`) have positive slack at both corners, the least being +175.1 ps at WC on the store read selects, at N = 32 only. |
+| Budget scan at full size | the scan now has a pipeline stage of its own (Arbitration in the specification), so no loop from the registered grants through a scan closes within one clock. `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` on the two-stage arbiter gave +114.3 ps at WC from register to register (`budget_valid` to `select_admitted`) and +1,328 ps at BC, against -341.7 ps before. That run left -116.1 ps at WC on an input-port path (`issue.advance` through the commit ports into the flip-write count), which a later change reduced to one gate. The full-size arbiter has not been synthesized again since, and the reduced arbiter of the final RTL has +698.4 ps at WC. |
+| Store read select and touched lookup at full size | the zero flags are now registered from the registered entries (Schedule in the specification), so the commit path ends at the entries and the zero-flag registers. The store's read select and its touched lookup still run from the commit port through the entry update in one clock. In the reduced store (`make synth SYN_BUILD=reduced SYN_TOP=cfec_synd_store`, 194,504 cells) the touched lookup has -45.4 ps at WC from port to port under the unit port budgets, +1,830 ps from register to register, and the zero flags +1,403.7 ps. The full-size store has not been synthesized since the change, and from the earlier full-size figures these two paths are expected to miss by about 0.25 ns in the store alone. |
 | Layout of the reduced build not finished | the engine bank, the aligner, the output stage, the combiner and the scheduler are laid out clean (Layout). The deframer and the interleaver were stopped in detailed routing and the tracker in global placement. The window slot was last stopped in detailed routing on one stubborn violation, and the crossbar has not been run since its pin placement failed. The commit arbiter, the registers, the deskew, the store slot and the window's two RAM wrappers have not been laid out, and about 7,900 cells of the window have no block. |
-| Budget scan fails setup at full size | `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` leaves -341.7 ps at WC (+1,115.5 ps at BC) on the loop from the registered late stale sources (`column_committed`) through the budget scan of one bank and the same-slot rule back into `column_committed`. The scan takes about 2.05 ns of it. Before the scan was restructured the worst path had -729.6 ps, from the decode contexts to `commit_budget_before`. The restructured scan keeps the behaviour. The lowest four lanes of a bank are admitted whenever they are eligible, because a decode flips two bits at most and they cannot reach the budget, and their counts come from an adder tree. The other lanes are scanned in groups of four from every start, the used counts pass between groups one-hot, and the flips below each lane are taken from the scan instead of a prefix sum over the admitted lanes. The grants are routed to the banks that they make stale before they are registered. Closing the rest needs the scan split over two clocks, which moves the commit by a clock and must go into the specification's Arbitration and Retirement rules, the model and the RTL together. |
-| Zero-flag path at full size | from register to register at full size, the path from the arbiter's `commit_base` through the store's zero flag, the scheduler's gating and `bank_read` into the store's touched flags has -1,164.4 ps at WC (+742.5 ps at BC) after synthesis (Synthesis). The store alone has -243.5 ps at WC from the commit port to `control.zero`, after the port select and the crossing fan-out were restructured (from -974.5 ps). Most of the miss is the unbuffered fan-out of `commit_base`, which placement buffers, and without it about 0.4 ns is left for that buffer tree. Placement has not been run on this path. If it still fails, the zero test needs a register stage, which moves the retirement check, the gating decision and the early end by a clock and must go into the specification's Retirement rules and Schedule, the model and the RTL together. That change has not been made. |
 | Window and store remainders not laid out | the window's own logic (61,194 cells) and the store's own logic (6,196 cells) sit in the window and store modules beside their slots. In the window about 53,200 of them are the eight hard-decision stripes and the hold buffer, which at N = 32 are flop arrays behind the RAM wrappers and can be named as blocks (`cfec_ram_1p`, `cfec_ram_1r1w`). They have been synthesized as such and meet timing, but their layouts have not been run. The other 7,900 or so cells of the window, and in the store the fill contributions, the store decode and the bank read selects, need modules of their own to be laid out. |
-| Port budgets between units | every block is timed with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The window crossbar is combinational between the commit arbiter's flip ports and the slots' flip rows, so a path through the three is timed only at the top (see the setup row above). The minimum input delay of 250 ps is one figure for a clock insertion delay that is about 110 ps at BC, and the outputs keep a minimum delay of -10 ps. |
-| Flip order proof bounded | `make formal` proves no double flip only to depth 17, which covers decodes read up to 3 slots apart. A k-induction gave no answer in six minutes. Reads 8 slots apart, where the next iteration clears the touched flag of the other parity, are checked in simulation only (Formal proofs, No bit flipped twice). |
-| CI time on two cores | `taskset -c 0,1 .ci/run` took 1 h 43 min 44 s on a clean clone (9,579 CPU seconds) while syntheses and layouts kept the other six cores busy, against an aim of well under 100 minutes and the 120 minutes after which a CI run does not land. This is the second attempt at the figure (the first was stopped). Since then the five full-size decoder cases are left out on fewer than four cores, which saves about 1,400 CPU seconds, and 22 cases were added (21 top-level cases of about 4 s each at N = 32, and `arbiter_budget`, whose model takes 86 CPU seconds to build). Neither change has been measured on two cores. On eight cores `.ci/run` took 30 min 21 s with the new cases against the aim of 30 minutes, and 27 min 28 s before them (Test command). Verilator's hierarchical blocks were tried for the window slot, store slot and engine (the engine bank is refused because of its modport ports) and cut the N = 32 decoder's C++ from 42 to 23 MB, but they are not used, because their builds warn and report a false combinational loop and no test has run on them. |
+| Port budgets between units | every block is timed with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The window crossbar is combinational between the commit arbiter's flip ports and the slots' flip rows, so a path through the three is timed only at the top (see the setup row above). The minimum input delay is 100 ps, below the clock insertion delay of about 110 ps at BC that earlier layouts measured. No layout report of this machine gives a per-block figure yet, so the SDC names the report that `make pnr` now writes (`final_clock_latency_BC.rpt`), and the figure is to be checked against it. The outputs keep a minimum delay of -10 ps. |
+| CI time on two cores | `taskset -c 0,1 .ci/run` took 1 h 43 min 44 s on a clean clone (9,579 CPU seconds) while syntheses and layouts kept the other six cores busy, against an aim of well under 100 minutes and the 120 minutes after which a CI run does not land. This is the second attempt at the figure (the first was stopped). Since then the five full-size decoder cases are left out on fewer than four cores, which saves about 1,400 CPU seconds, and 22 cases were added (21 top-level cases of about 4 s each at N = 32, and `arbiter_budget`, whose model takes 86 CPU seconds to build). Neither change, nor the proof runner that now runs at most as many proofs as there are cores, has been measured on two cores, because this round kept every core busy with development runs and no idle two-core run fitted before landing. On eight cores `.ci/run` took 30 min 21 s with the new cases against the aim of 30 minutes, and 27 min 28 s before them (Test command). Verilator's hierarchical blocks were tried for the window slot, store slot and engine (the engine bank is refused because of its modport ports) and cut the N = 32 decoder's C++ from 42 to 23 MB, but they are not used, because their builds warn and report a false combinational loop and no test has run on them. |
 | Excluded cover point | `c_budget_drop` cannot be reached at N = 32, where a bank has four lanes of at most two flips against a budget of 8. The full-size decoder cases reach it but are built without coverage, and an instrumented arbiter test at N = 128 did not finish compiling in 45 minutes. It is excluded in `dv/coverage_waivers.txt` with this reason, and `make coverage` prints it. |
-| Coverage waivers by line | a waiver names a line range, and `make coverage` warns only when a waiver matches no point. A waiver that an edit moves onto other lines waives those lines silently. |
-| Mutants | m16 (one more clock edge for a disabled combiner) survives `combiner_n32` and is waived, because no killing test or proof of equivalence was found. m14 is proved equivalent with eqy on every run. m32 did not build, and the three rows drawn for it (m33 to m35) fell in the elaboration check of the interleaver gearbox and did not build either, because the draw script still picks lines in functions that run only at elaboration. m36 was drawn from all units after the script learnt the files added when the units were split, and it is killed by `deskew_n32`. |
+| Mutants | m16 (one more clock edge for a disabled combiner) survives `combiner_n32` and is waived, because no killing test or proof of equivalence was found. m14 is proved equivalent with eqy on every run. The draw now takes only statements that reach the netlist, so m23 and m31 to m35, which fell in functions run only at elaboration or on lines that are gone, have left the table. m05 and m11 left it when the arbiter and the window were restructured, and m37 and m38 were drawn in their place. m38 is killed by `deskew_n32`. m37 (the three-core flag of a drained block inverted) survived `decoder_errors_n32`, whose testbench never changed that flag, so the testbench now switches it every two blocks and checks it on every descriptor, and m37 is killed. |
 | Full-size decoder smoke case outside CI | `decoder_smoke_errors_n128` runs from `make test-full`, because it needs a full-size decoder model of its own. The five `decoder_*_n128` cases in CI check the same decoder bit for bit. |
 | Threshold lag on a factor step | the factor strobed with a group sets the thresholds of the next group (Channel-quality tracker), so a step in the enhancement factor is quantized one group late, and two groups late after a group shorter than 8 valid clocks. At σ² = 1,024 a doubling of the factor marks wrong bits reliable at about 3e-5 for that group. Groups shorter than 16 valid clocks also bias E low, and repeated groups of fewer than 8 valid clocks never leave the reset set. Design review row R16. |
-| Fault state skipped after a short group | with `FAULT_EXIT` of 1, a core that is bad in one group only, followed by a group of fewer than 8 valid clocks, is never erased, because the kept set skips the fault state of that group. |
-| Front-end depth | the specification's 7-clock depth from the sample ports to the deskew read side, which places an apply in the sample stream, was taken from the design when the mode-change cases were brought to agree. |
-| Skew overflow rule | the specification speaks of the spread of locked lanes, while the design and the model count an overflow only when a lane's lead falls outside 1 to READ_MARGIN plus the limit. A port at the limit that repeats 128 symbols (a spread of 34 clocks against 32) is served without an overflow or a resynchronization by both (`top_qpsk_slip_repeat_n32` passes), and a port eight clocks past the limit counts one overflow in both (`top_qpsk_skew_overflow_n32`). The specification's rule is still ambiguous for the first case. |
-| Core ID at 16QAM near the threshold | with the default `ID_PERSIST` of 3, lane 0 never had its core ID accepted over 13 frames at 15 dB in the model, so `top_qam16_noisy_n128` sets `id_persist 1`. |
-| Reliability marks at LLR 16 | `make sweep` puts the double-precision threshold with marks at LLR 12 about 0.05 dB lower (7.634 against 7.682 dB). The mark level follows the quantizer thresholds 4, 8 and 16, chosen so that a wrong bit is almost never marked. |
-| Sweep at P = 4 | the target-2 line of `make sweep` compares the quantized and double-precision decoders at P = 4, while the RTL's commit budget is 8. The sweep has no double-precision run at P = 8. Its quantized threshold at P = 8 is 7.603 dB, and the top-level figures of targets 1 and 3 are taken at P = 8. |
-| Frame at an apply boundary with skewed or idle clocks | when the modulation or core count changes while a port lags by a part of a clock (`top_qpsk_mode_change_offset_n32`, 122 DP symbols), or while one clock in ten is idle (`top_qpsk_mode_change_gaps_n32`), the frame read at the apply boundary differs from the model in 1 to 16 bits, and so do the correction counters. The seeded scenarios `top_mix1_n32`, `top_mix2_n32`, `top_mix3_n32` and `top_mix6_n32` fail the same way. The beats that differ are wrong in the model too and their frame is flagged uncorrectable by both, so no unflagged beat differs. The specification does not say whether a data clock whose symbols entered partly before and partly after the load is written or substituted, nor whether the 7-clock front-end depth counts idle clocks, so it is not yet decided whether the design or the model is to change. With whole-clock skews and no idle clocks the same change passes (`top_qpsk_mode_change_skew_n32`). |
-| `presetn` in the clocks after an apply loads | with `presetn` falling in the 7 clocks after the load of an apply that changes the core count (`top_qpsk_presetn_at_load_n32`), the frame read next differs from the model in up to 16 bits. `presetn` one clock earlier or later, during a pending apply and after the load pass. The specification does not say which set governs the samples that entered between the load and `presetn`, or whether a core-count change made by `presetn` sends the aligners to hunt. |
+| Reliability marks at LLR 16 | `make sweep` puts the double-precision threshold with marks at LLR 12 about 0.04 dB lower (7.608 against 7.648 dB). The mark level follows the quantizer thresholds 4, 8 and 16, chosen so that a wrong bit is almost never marked. |
+| Commit budget against the sweep rule | with the two-stage budget, `make sweep` puts P = 8 at 0.056 dB above the unlimited schedule with reliability marks and 0.040 dB without, so the architecture's rule (the smallest power of two within 0.05 dB) picks 16 where the marks are used. The RTL keeps COMMIT_BUDGET = 8, because 16 doubles the flip ports of the arbiter, the crossbar and the window slots. P = 16 is within 0.001 dB of unlimited. Target 2 holds at P = 8 (0.010 dB). |
 | Equal erased frames in the scoreboard | after an output truncation the scoreboard pairs the design's frames with the model's by whole frames in stream order. Inside a run of identical erased frames a lost or duplicated frame cannot be seen in the data, and only the comparison of `OUT_TRUNCATIONS` and `OUT_DROPPED_BEATS` at the end of a case catches it. After `rst_n` the first frame whose first beat matches is still taken. |
-| Proof times under load | in the last `.ci/run` on eight cores the store tasks took 65 to 96 s and `flip_order` 118 s, but on this machine at a load average of 40 `flip_order` reached its 1,800 s limit undecided at depth 16, and one store task took 336 CPU seconds. A heavily loaded machine can therefore leave a proof undecided, which fails `make formal`. |
-| Full-size arbiter only in a unit case | the N = 32 cases never reach the budget scan, because every lane of a bank is one of the four that are always admitted. CI checks the grouped scan with `arbiter_budget` (the full-size scan against a lane-by-lane reference on 50,000 random vectors) and through the full-size decoder and top-level cases. The full-size arbiter testbench (`dv/unit/arbiter/arbiter.mk` at N = 128) takes about 40 minutes to build and is run by hand only. It passed after the scan was restructured. |
+| `presetn` in the clocks after an apply loads | with `presetn` falling 4 clocks after the load of an apply to three cores (`top_qpsk_presetn_at_load_n32`), beats 7 to 25 of the frame read at the load differ from the model by 1 to 18 bits, the design sends five frames between that frame and the synchronization gap where the model sends four, and `RESYNCS` counts 2 against the model's 1. The model follows Resets and Configuration and apply in the specification (`presetn` acts like a load of the reset values in its first low clock). Whether the design or the model is wrong has not been shown. `presetn` one clock before the load, during a pending apply and after the load passes. |
+| Proof times on a small machine | `make formal` runs at most as many tasks as there are cores, each in one process with a limit of 600 s, and a task that reaches it fails. With two tasks at a time at a load average of about 30 every task passed in about 20 minutes (store tasks 152 to 549 s, `flip_order` 219 to 241 s). A two-core machine that is also busy with other work can still reach the limit. |
+| Re-enabled core in the model | a stopped core's aligner starts in hunt when it is enabled again, in the design and the model, but no case of the suite enables a stopped core again under traffic. The model checks core IDs only at synchronized frame decisions, so the ID bound at boundaries of the unsynchronized timer is checked by `deskew_n32` and by the absence of `ID_ALARM` in `top_qpsk_gap_apply*_n32` only. |
+| Full-size arbiter only in a unit case | the N = 32 cases never reach the budget scan, because every lane of a bank is one of the four that are always admitted. CI checks the grouped scan with `arbiter_budget` (the full-size scan against a lane-by-lane reference on 50,000 random vectors) and through the full-size decoder and top-level cases. The full-size arbiter testbench (`dv/unit/arbiter/arbiter.mk` at N = 128) takes about 40 minutes to build and is run by hand only. It passed after the scan was restructured, and has not been run on the two-stage arbiter. |
