@@ -13,14 +13,13 @@ set_clock_uncertainty -hold 10 [get_clocks clk]
 # flop.
 # The flops that drive our inputs hang on the same balanced clock tree as our
 # own, so measured from an ideal clock edge their data cannot change sooner
-# than the clock insertion delay. The minimum input delay is therefore set just
-# below the smallest insertion delay at BC of the unit layouts, which make pnr
-# reports in final_clock_latency_BC.rpt of each block. The layouts so far gave
-# about 110 ps at BC and 250 ps at WC (Known issues in the README).
-# A few picoseconds here instead make the flow pad every input path of a gated
-# unit with about 200 ps of hold buffers.
+# than the clock insertion delay. The minimum input delay is the smallest
+# insertion delay at BC that a unit layout has measured: 75.0 ps to the
+# earliest flop of cfec_ram_1r1w, in final_clock_latency_BC.rpt of
+# make pnr PNR_TOPS=cfec_ram_1r1w. A few picoseconds here instead make the
+# flow pad every input path of a gated unit with about 200 ps of hold buffers.
 set input_delay_max [expr {0.3 * $clk_period}]
-set input_delay_min 100
+set input_delay_min 75
 set output_delay_max [expr {0.3 * $clk_period}]
 set output_delay_min -10
 
