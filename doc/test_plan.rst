@@ -78,7 +78,11 @@ cover-point coverage, and every run writes its database. The full-size models
 are built without it, because their instrumented build takes over an hour.
 Note that the flip budget cannot be exceeded at N = 32, where a bank has
 four lanes of at most two flips each against a budget of 8, so
-``c_budget_drop`` is reached only by the full-size runs.
+``c_budget_drop`` is reached only by the full-size runs. Two cover points of
+the bound modules are not planned for the same reason: c_late_drop_after_budget_drop
+needs a budget drop, and c_report_with_last_clock needs a resynchronization
+decided in the clock of the frame's last data clock, which at N = 32 the 16
+overhead clocks of a frame never allow.
 ``make coverage`` runs no simulation. It merges the databases of the last
 ``make test`` and fails when a database is missing, older than the RTL or
 written by a test that failed. It writes an annotated copy of the sources to
@@ -143,6 +147,9 @@ the fault level, so cores enter and leave the fault state.
    * - erasures from a faulted core
      - ``combiner_n32``, ``combiner_n128``
      - ``c_erased_word``
+   * - a core faulted in a group that a held set skipped is still erased
+     - ``combiner_n32``, ``combiner_n128``, ``top_qpsk_fault_short_group_n32``
+     - ``c_skipped_fault_erased``
    * - stopped clock of a disabled core
      - ``combiner_n32``, ``combiner_n128``
      - ``c_core_clock_stopped``
@@ -170,6 +177,11 @@ symbols. Alternate runs restart through ``rst_n`` and through the core enable.
    * - lane marker with a wrong check, core ID after ``ID_PERSIST`` frames
      - ``aligner_n32``, ``aligner_n128``
      - ``c_bad_marker_in_lock``, ``c_core_id_accepted``
+   * - core ID read from a marker whose ID columns check while the whole check
+       fails, and a skipped marker inside a run, at the 16QAM threshold
+     - ``aligner_n32``, ``aligner_n128``, ``top_qam16_core_id_n32``,
+       ``model_core_id_qam16_n128``
+     - ``c_id_from_wrong_marker``, ``c_id_marker_skipped_in_run``
    * - lock in 16QAM and in three-core frames
      - ``aligner_n32``, ``aligner_n128``
      - ``c_lock_qam``, ``c_lock_three_core``
@@ -211,6 +223,15 @@ a reset in traffic.
    * - swapped cores, duplicate ID alarm, substituted lane
      - ``deskew_n32``, ``deskew_n128``
      - ``c_lane_remapped``, ``c_id_alarm``, ``c_lane_substituted``
+   * - core-ID bound from the core count of the samples, also at boundaries of
+       the unsynchronized timer
+     - ``deskew_n32``, ``top_qpsk_gap_apply_n32``
+     - ``c_bound_moves_unsynchronized``
+   * - resynchronization reported to the interleaver after the frame's last
+       clock, and the flush strobe after the last write or after the decision
+     - ``deskew_n32``, ``interleaver_n32``, ``interleaver_n128``
+     - ``c_report_after_frame``, ``c_flush_after_write``,
+       ``c_flush_after_decision``
 
 Interleaver
 ^^^^^^^^^^^
@@ -305,11 +326,19 @@ after a shift included, and at N = 128 a budget drop too.
    * - bank gating, the bank clock gate and early end
      - ``decoder_noiseless_n32``, ``decoder_errors_n32``
      - ``c_bank_gated``, ``c_bank_clock_stopped``, ``c_early_end``
+   * - a gated bank's clock opens again ahead of its read
+     - ``decoder_noiseless_n32``, ``decoder_idle_n32``
+     - ``c_gated_bank_reopens``
+   * - forced shifts while the window flushes, back to back, and the end of the
+       flush at the first write of the next block
+     - ``decoder_flush_n32``, ``top_qpsk_resync_rule_n32``
+     - ``c_forced_shift``, ``c_forced_shift_back_to_back``,
+       ``c_flush_ends_at_write``
    * - store invariant and no bit flipped twice (assertions, also proved by
        ``make formal``)
      - every decoder test
      -
-   * - drain start a fixed 12 clocks after the completing write
+   * - drain start a fixed 15 clocks after the completing write or forced shift
        (``a_drain_latency_fixed``, also proved by ``make formal``)
      - every decoder and top-level test
      -
