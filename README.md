@@ -136,7 +136,7 @@ run recorded under Verification.
 | Window decoder, 80 engines, full window, arbitration, W0 rule | built, bit-exact with the C model at both sizes; the budget has a pipeline stage of its own (DECODE_DEPTH = 11), and forced shifts keep the cadence through a resynchronization |
 | Zero-syndrome skip, bank gating, early end | built, bit-exact with the C model; the zero flags are registered and the gating decisions fall on fixed slots, and each bank's clock-gate enable is a flop that leads the read |
 | Deframer, output FIFO, truncation, reset rules | built, unit tested, top level |
-| APB4 registers, shadow configuration, counters, interrupts | built, unit tested, top level; modulation changes under traffic pass at both sizes and core-count changes at N = 32, while the full-size core-count case has not been run since its fix (Known issues) |
+| APB4 registers, shadow configuration, counters, interrupts | built, unit tested, top level; modulation and core-count changes under traffic pass at both sizes |
 | Syndrome store invariant | proved by induction at 8 by 8 (`make formal`), asserted in simulation at both sizes |
 | Fixed latency, output order and frames, no bit flipped twice | proved at small sizes (`make formal`), asserted in simulation at both sizes, see Verification |
 
@@ -147,43 +147,45 @@ measured it. Only the full size (N = 128) carries the product's figures.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, last input symbol to last payload bit, N = 128, QPSK, four cores, maximum skew | at most 200 clocks | 154 clocks | `make test` (`top_qpsk_skew_limit_n128`) |
-| Latency, N = 128, 16QAM, four cores, maximum skew | at most 200 clocks | 154 clocks | `make test` (`top_qam16_skew_limit_n128`) |
-| Latency, N = 128, QPSK, three cores, maximum skew | at most 200 clocks | 192 clocks | `make test` (`top_qpsk_three_core_skew_limit_n128`) |
-| Latency, N = 128, 16QAM, three cores, maximum skew | at most 200 clocks | 192 clocks | `make test` (`top_qam16_three_core_skew_limit_n128`) |
-| Latency, N = 128, blocks held in the window through a software resynchronization | at most 200 clocks | 348 clocks, 5 blocks unflagged past 200 (missed, see Known issues) | `make test` (`top_qpsk_resync_n128`) |
-| Quantized decoder loss against double precision, same schedule, output BER 1e-5 | at most 0.25 dB | 0.012 dB (7.693 against 7.682 dB Es/N0, at P = 4) | `make sweep` |
-| Engine-cycles active at 1 dB above threshold (8.7 dB) | at most 25% | 11.4% | `make test` (`top_qpsk_target3_n128`) |
+| Latency, last input symbol to last payload bit, N = 128, QPSK, four cores, maximum skew | at most 200 clocks | 157 clocks | `make test` (`top_qpsk_skew_limit_n128`) |
+| Latency, N = 128, 16QAM, four cores, maximum skew | at most 200 clocks | 157 clocks | `make test` (`top_qam16_skew_limit_n128`) |
+| Latency, N = 128, QPSK, three cores, maximum skew | at most 200 clocks | 195 clocks | `make test` (`top_qpsk_three_core_skew_limit_n128`) |
+| Latency, N = 128, 16QAM, three cores, maximum skew | at most 200 clocks | 195 clocks | `make test` (`top_qam16_three_core_skew_limit_n128`) |
+| Latency, N = 128, every block through a software resynchronization, the blocks held in the window included | at most 200 clocks | 157 clocks | `make test` (`top_qpsk_resync_n128`) |
+| Latency, N = 128, every block through automatic resynchronizations (a slip near the threshold, three cores, `rst_n` around the decision) | at most 200 clocks | 157 clocks with four cores, 195 with three | `make test` (`top_qpsk_slip_resync_noisy_n128`, `top_qpsk_three_core_resync_n128`, `top_qpsk_resync_reset_after_n128`, `top_qpsk_resync_reset_before_n128`) |
+| Quantized decoder loss against double precision, same schedule, output BER 1e-5 | at most 0.25 dB | 0.010 dB (7.658 against 7.648 dB Es/N0, at P = 8) | `make sweep` |
+| Engine-cycles active at 1 dB above threshold (8.7 dB) | at most 25% | 11.6% | `make test` (`top_qpsk_target3_n128`) |
 | Flip writes per bit position at 8.7 dB | at most 5% | 0.33% | `make test` (`top_qpsk_target3_n128`) |
-| Commit budget P, smallest power of two within 0.05 dB of unlimited | rule of the architecture | 8 (P = 4 is 0.104 dB worse) | `make sweep` |
+| Commit budget P, smallest power of two within 0.05 dB of unlimited | rule of the architecture | 16 by the rule with reliability marks (P = 8 is 0.056 dB above unlimited), 8 without marks (0.040 dB); the RTL keeps 8 (Known issues) | `make sweep` |
 
 The sweep runs the C model (QPSK over AWGN, 3,000 blocks a point near the
 threshold, fixed seeds) and writes `build/sweep/sweep_report.txt`. It uses the
 ideal noise variance and does not run the tracker.
 
-Target 1 is checked on every block at full size that is followed by seven
-blocks without a resynchronization (Latency in the specification). Blocks held
-in the window through a resynchronization are printed apart, and a held block
-that leaves unflagged past 200 clocks fails the test. The reduced build's frames carry 16 overhead
-clocks, so its latency is printed but not checked.
+Target 1 is checked on every block at full size, the blocks held in the
+window through a resynchronization included (Latency and Flush in the
+specification). The figures went up by 3 clocks with the registered zero test
+and the budget stage, which move the retirement check from slot 10 to 13. The
+reduced build's frames carry 16 overhead clocks, so its latency is printed but
+not checked.
 
 ## Verification
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit and top-level tests in `dv/tests.list` | 97 passed and 8 known issues in the last `.ci/run` on eight cores (the seven apply-boundary and `presetn` cases below and `top_qpsk_resync_n128`), with every core-count case passing | `make test` |
+| Unit and top-level tests in `dv/tests.list` | 114 passed and 7 known issues (the six apply-boundary cases and `presetn` at a load, Known issues) in `make test` on eight cores: one whole run, then the top-level and model cases again after the last change to the front-end model. `code_galois` needs the Python packages that `.ci/run` installs and was run apart in such an environment | `make test` |
 | Full-size decoder smoke case with errors (`decoder_smoke_errors_n128`) | passed in the last full `make test` before it moved out of CI, on the earlier compile flags | `make test-full` |
-| Decoder against the C model, bit for bit, N = 32 and 128 | passes, including the review cases | `make test` (`decoder_*`) |
+| Decoder against the C model, bit for bit, N = 32 and 128 | passes, including the review cases, idle clocks near every shift (`decoder_idle_n32`), a late crossing commit into the retiring pair (`decoder_late_n32`) and a flush with forced shifts (`decoder_flush_n32`) | `make test` (`decoder_*`) |
 | Commit arbiter against a slot-by-slot reference of Arbitration rules 1 to 5, N = 32 | passes, with early and late stale drops (also after a shift), the budget and same-slot drops | `make test` (`arbiter_n32`) |
-| Top level against the C model, bit for bit, N = 128 | 16 cases pass (QPSK and 16QAM, noisy, maximum skew, three cores in both modulations, swap with a slip, a core that dies and returns, a stall pattern, both resets, a modulation change, a round trip through the shadow registers and a core-count change); the software resynchronization case is a known issue | `make test` (`top_*_n128`) |
+| Top level against the C model, bit for bit, N = 128 | 21 cases pass (QPSK and 16QAM, noisy, maximum skew, three cores in both modulations, swap with a slip, a core that dies and returns, a stall pattern, both resets, a modulation change, a round trip through the shadow registers, a core-count change, and five resynchronization cases with the latency checked on every block) | `make test` (`top_*_n128`) |
 | Component code against galois, m = 8 and 6 | passes | `make test` (`code_galois`) |
 | Combiner against a NumPy max-log demapper | passes | `make test` (`combiner_numpy`) |
 | Syndrome store invariant at 8 by 8 | proved by k-induction, one task per store | `make formal` |
 | Drain starts a fixed 15 clocks (RETIRE_SLOT + 2) after each completing write or forced shift, scheduler at N = 32, with free zero flags, gating, early end, flush strobes and marks; also 16 consecutive slots per interval, the forced-shift rule, a clock-gate enable that leads the read, and a flagged block before an empty or start-marked slot | proved by abc pdr | `make formal` |
 | Output stage at N = 8: beats written and dropped by the specification's rules, passed once and in order, one `tlast` per frame, through backpressure, truncation and both resets | proved by k-induction (depth 5) | `make formal` |
 | No position flipped twice by overlapping decodes or by two ports in one clock, commit arbiter and syndrome store at N = 16 | proved by k-induction (depth 3, bitwuzla) with invariants that every decode in flight carries the stale mark that drops it; the harness also runs in Verilator with random inputs (`flip_order_n16`) | `make formal`, `make test` |
-| Line, branch and cover-point coverage of the N = 32 and unit runs | 462 of 463 lines and 750 of 752 branches, and 72 of the 73 planned cover points hit, with `c_budget_drop` excluded with its reason (Known issues). These are the databases of the last `.ci/run`, merged again after the waiver of the lost count's saturation was moved to its new line | `make coverage` |
-| Mutants, 30 deliberate test bugs in `mutants/ci.list` (m23 and m31 to m35 dropped, m36 drawn) | 28 killed by their tests in the last `.ci/run`, m14 proved equivalent with eqy (`mutants/m14.eqy`), m16 waived (Known issues). m06 runs against `arbiter_budget`, because the budget lanes it changes are not built at N = 32 any more | `make mutants` |
+| Line, branch and cover-point coverage of the N = 32 and unit runs | 500 of 501 lines and 780 of 783 branches, and all 85 planned cover points hit, with `c_budget_drop` excluded with its reason (Known issues). Every waiver names the text of the lines it waives, and a waiver whose text has moved fails the target | `make coverage` |
+| Mutants, 30 deliberate test bugs in `mutants/ci.list` (m05, m11, m23 and m31 to m35 dropped, m36 to m38 drawn) | 29 passed in `make mutants` on this release: 28 killed by their tests, m14 proved equivalent with eqy (`mutants/m14.eqy`), and m16 waived (Known issues) | `make mutants` |
 | Synthesized output stage (N = 32) started from X in Icarus: both resets low for 16 clocks with idle inputs, then tvalid, tlast, tuser, tkeep and the status outputs must be 0 or 1 on each of the 256 clocks from the release | passes from the first clock after the release | `make gate GATE_TOP=cfec_output_stage` |
 | Synthesized reduced top started from X in Icarus, same reset sequence, with pready, pslverr and irq also checked | passes from the first clock after the release, on a netlist made after the output register's flags were reset (4 min 20 s, 5.0 GB). A netlist made before that fix fails with tlast and tuser unknown on all 256 clocks, as it should | `make gate` |
 | Synthesized reduced top against the C model in Verilator, with the top-level testbench on `qpsk_noisy_n32` (seed 2) and without its decoder probes | passes, 48 frames and 2,755 beats bit for bit, at most 169 clocks of latency. The build took 23 minutes at 6.5 GB peak on two jobs (Verilator 12 minutes at 6.3 GB, the C++ 10 minutes, the run 1 minute) | `make gate` |
@@ -237,12 +239,16 @@ choices took 69 seconds), and the earlier run took about 18 minutes per slot.
 
 | Run | Cells | Memory macros | Worst setup slack WC / BC | Time / peak memory |
 |---|---|---|---|---|
-| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` | 507,991 | 6 fakeregfile_128x64 | -34.2 / +1,279.8 ps | 31:00 / 1.5 GB |
+| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top`, this release | 528,963 | 6 fakeregfile_128x64 | +545.1 / +1,554.1 ps | 39:50 / 1.6 GB |
+| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top`, before the registered zero test | 507,991 | 6 fakeregfile_128x64 | -34.2 / +1,279.8 ps | 31:00 / 1.5 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_top` | not finished | | | second attempt stopped after 2:03:30 just after ABC, before the netlist was written (4.8 GB peak), first attempt after 57 minutes before technology mapping (2.4 GB peak) |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_synd_store` | 931,933 (8 slots of 108,270, 1,024 entries of 684) | none | +1,816.6 / +2,155.7 ps; -243.5 / +390.0 ps from the commit port to the zero flags | 43:45 / 2.4 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_window` | 1,519,712 (8 slots of 158,487, crossbar 162,126) | 8 fakeram7_64x256, 16 fakeregfile_64x64 | +1,603.9 / +2,065.5 ps | 8:13 / 4.4 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_engine_bank` (one of 5) | 76,066 (16 engines of 3,283) | none | +1,828.6 / +2,155.8 ps | 4:28 / 0.5 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` | 344,989 (5 budget scans of 42,698) | none | -341.7 / +1,115.5 ps | 1:28:26 / 1.3 GB |
+| `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter`, two-stage budget, before the last change of the commit ports | | none | +114.3 / +1,328 ps from register to register; -116.1 / +553.9 ps on an input-port path | 77 minutes |
+| `make synth SYN_BUILD=reduced SYN_TOP=cfec_commit_arbiter`, this release | | none | +698.4 / +829.3 ps | a few minutes |
+| `make synth SYN_BUILD=reduced SYN_TOP=cfec_synd_store`, registered zero flags | 194,504 | none | +1,830 ps from register to register at WC; -45.4 ps at WC from port to port on the touched lookup; zero flags +1,403.7 ps | |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_sched` | 895 | none | +1,951.5 / +2,210.6 ps | 0:27 / 0.3 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_tracker` | 38,798 | none | +1,027.3 / +1,779.3 ps | 4:54 / 0.4 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_combiner` (one of 4) | 39,358 | none | +1,831.4 / +2,159.4 ps | 3:42 / 1.0 GB |
@@ -335,30 +341,34 @@ pass that the unit runs did not also run. The second attempt was stopped at
 2:03:30 because of the time set for it, so the cell counts, memory macros,
 timing and named paths of the full-size top are still missing.
 
-Cells per unit in the reduced top (`make synth SYN_BUILD=reduced
-SYN_TOP=cfec_top`):
+Cells per unit in the reduced top of this release (`make synth
+SYN_BUILD=reduced SYN_TOP=cfec_top`, 528,963 cells):
 
 | Unit | Instances | Cells each | Cells |
 |---|---|---|---|
-| `cfec_synd_store` | 1 | 176,052 | 176,052 |
-| `cfec_synd_store_slot` | 8 | 21,232 | 169,856 |
+| `cfec_synd_store` | 1 | 194,497 | 194,497 |
+| `cfec_synd_store_slot` | 8 | 23,431 | 187,448 |
+| `cfec_window` | 1 | 164,337 | 164,337 |
 | `cfec_synd_store_entry` | 256 | 528 | 135,168 |
-| `cfec_window` | 1 | 164,168 | 164,168 |
-| `cfec_window_slot` | 8 | 10,637 | 85,096 |
-| `cfec_ram_1p` (hard decisions, in flops) | 8 | 5,281 | 42,248 |
+| `cfec_window_slot` | 8 | 10,660 | 85,280 |
+| `cfec_ram_1p` | 8 | 5,281 | 42,248 |
+| `cfec_tracker` | 1 | 38,876 | 38,876 |
+| `cfec_engine_bank` | 5 | 7,304 | 36,520 |
 | `cfec_window_flip_row` | 256 | 135 | 34,560 |
-| `cfec_window_xbar` | 1 | 17,878 | 17,878 |
-| `cfec_tracker` | 1 | 39,391 | 39,391 |
-| `cfec_engine_bank` | 5 | 7,496 | 37,480 |
-| `cfec_bdd_engine` | 20 | 1,176 | 23,520 |
-| `cfec_commit_arbiter` | 1 | 23,515 | 23,515 |
-| `cfec_aligner` | 4 | 5,422 | 21,690 |
-| `cfec_regs` | 1 | 15,279 | 15,279 |
+| `cfec_commit_arbiter` | 1 | 27,213 | 27,213 |
+| `cfec_bdd_engine` | 20 | 1,128 | 22,560 |
+| `cfec_aligner` | 4 | 5,330 | 21,320 |
+| `cfec_window_xbar` | 1 | 17,869 | 17,869 |
+| `cfec_regs` | 1 | 15,561 | 15,561 |
+| `cfec_arbiter_commit_ports` | 10 | 1,339 | 13,390 |
+| `cfec_ram_1r1w` | 6 | 1,834 | 11,005 |
 | `cfec_combiner` | 4 | 2,652 | 10,608 |
-| `cfec_deskew` | 1 | 10,268 | 10,268 |
-| `cfec_deframer` | 1 | 5,124 | 5,124 |
-| `cfec_interleaver` | 1 | 2,541 | 2,541 |
-| `cfec_sched` | 1 | 908 | 908 |
+| `cfec_deskew` | 1 | 10,370 | 10,370 |
+| `cfec_window_select` | 10 | 880 | 8,800 |
+| `cfec_deskew_read` | 1 | 5,270 | 5,270 |
+| `cfec_deframer` | 1 | 5,208 | 5,208 |
+| `cfec_interleaver` | 1 | 2,568 | 2,568 |
+| `cfec_sched` | 1 | 893 | 893 |
 
 Some rows are part of a row above them: the store slots and entries of the
 store, the window slots, hard-decision RAMs, flip rows and crossbar of the
@@ -366,27 +376,29 @@ window, and the engines of the banks. Modules under 1,000 gate
 equivalents are flattened into their parents, so the decoder, the output
 stage and the arbiter's budget scan have no row of their own.
 
-Named paths in the reduced top, worst path into each set of endpoints
-(`syn/report_paths.tcl` on the netlist of `make synth SYN_BUILD=reduced
-SYN_TOP=cfec_top`, which now runs it as its last step). The zero-flag paths
-and the budget scan start at the arbiter's commit and select registers,
-because the unbuffered reset would hide them.
+Named paths in the reduced top of this release, worst path into each set of
+endpoints (`syn/report_paths.tcl` on the netlist of `make synth
+SYN_BUILD=reduced SYN_TOP=cfec_top`, which runs it as its last step). The
+paths into the clock-gate enables and the scheduler's gating state are timed
+from any start, so their worst start is the unbuffered `rst_n`.
 
 | Path | Endpoints | Slack WC / BC | Worst start |
 |---|---|---|---|
-| Store zero flags into the bank clock gates | gate enables of the five banks | +327.3 / +1,452.9 ps | the arbiter's `commit_base` |
-| Store zero flags into the scheduler | `gated` | +470.7 / +1,517.9 ps | the arbiter's `commit_base` |
-| Store read selects | `read_syndromes` | +175.1 / +1,376.5 ps | the arbiter's `commit_base` |
-| Arbiter budget scan | `committed` | +2,033.7 / +2,259.8 ps | the arbiter's `selecting` |
-| Deframer payload shift | `packed_bits` | +1,716.1 / +2,092.8 ps | the window's drain group |
-| `enh_strobe` to the quantizer set loads | tracker thresholds | +1,304.6 / +1,513.0 ps | `enh_strobe` |
+| Commit registers to the store zero flags | zero-flag registers | no cells matched the name pattern | |
+| Bank clock-gate enables | gate enables of the five banks | -348.1 / +812.7 ps | `rst_n` |
+| Scheduler gating state | `gated` | -267.8 / +831.3 ps | `rst_n` |
+| Store read selects | `read_syndromes` | +729.9 / +1,646.1 ps | the arbiter's `commit_base` |
+| Arbiter budget stage | `select_admitted` | +2,228.1 / +2,343.3 ps | the arbiter's `budget_early_stale` |
+| Arbiter select loop | `committed` | +1,949.1 / +2,211.9 ps | the arbiter's `committed` |
+| Deframer payload shift | `packed_bits` | +1,705.5 / +2,086.4 ps | the window's drain group |
+| `enh_strobe` to the quantizer set loads | tracker thresholds | +1,299.2 / +1,511.6 ps | `enh_strobe` |
 
-The path report took about 15 minutes on the loaded machine.
-
-The worst register path at WC (-34.2 ps) starts at the arbiter's
-`commit_base`, runs through the store's zero flags and the scheduler's gating,
-and ends at the `touched` flags of the store entries. It is not one of the
-named paths above and has not been reworked.
+The worst register path of the earlier run (-34.2 ps at WC) ran from the
+arbiter's `commit_base` through the store's zero flags and the scheduler's
+gating into the `touched` flags of the store entries. With the zero flags
+registered from the registered entries it is gone, and the worst register
+path (+545.1 ps at WC) now runs from `commit_base` into the window's flip
+states.
 
 The path from the arbiter's `pending` flag into the window flip states used
 to be the worst (-1,414.9 ps at WC), because one flip-tile select in the
@@ -509,7 +521,7 @@ The blocks not yet in the table stand as follows:
 | Item | Reason |
 |---|---|
 | Full-size top not synthesized | `make synth SYN_BUILD=full SYN_TOP=cfec_top` has been stopped twice on a loaded machine (load average 20 to 40 for most of each run). The first attempt was stopped after 57 minutes at the end of coarse synthesis. The second reached ABC after 36 minutes at a peak of 4.8 GB, mapped all 49 modules in 88 minutes, and was stopped after 2:03:30 in the clean-up that follows, before the netlist was written (Synthesis, Full-size top). The full size was then synthesized unit by unit (Synthesis), every unit of the top on its own, which adds up to about 3.7 million cells with every copy counted. The top's own wiring and the paths between units are not timed at full size. |
-| Reduced top fails setup at WC | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -34.2 ps at WC (+1,279.8 ps at BC) on the path from the arbiter's `commit_base` through the store's zero flags and the scheduler's gating into the `touched` flags of the store entries. It is the path that fails at full size (Zero-flag path at full size). That run was made before the store's port select and tile gating were restructured, and the reduced top has not been synthesized since. The flip-tile path that failed before has +568.4 ps at WC. The named paths (store zero flags, read selects, budget scan, deframer shift, `enh_strobe`) have positive slack at both corners, the least being +175.1 ps at WC on the store read selects, at N = 32 only. |
+| Reduced top hold at BC with ideal clocks | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` on this release meets setup from register to register at both corners (+545.1 ps at WC, +1,554.1 ps at BC, from the arbiter's `commit_base` into the window's flip states), but its hold slack with ideal clocks is -11.9 ps at BC (+37.9 ps at WC), which placement and the clock tree have not yet been given the chance to repair. Paths from the resets are left out, because the resets are unbuffered until placement. The named path from the commit registers to the store's zero flags found no cells by its name pattern. |
 | Budget scan at full size | the scan now has a pipeline stage of its own (Arbitration in the specification), so no loop from the registered grants through a scan closes within one clock. `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` on the two-stage arbiter gave +114.3 ps at WC from register to register (`budget_valid` to `select_admitted`) and +1,328 ps at BC, against -341.7 ps before. That run left -116.1 ps at WC on an input-port path (`issue.advance` through the commit ports into the flip-write count), which a later change reduced to one gate. The full-size arbiter has not been synthesized again since, and the reduced arbiter of the final RTL has +698.4 ps at WC. |
 | Store read select and touched lookup at full size | the zero flags are now registered from the registered entries (Schedule in the specification), so the commit path ends at the entries and the zero-flag registers. The store's read select and its touched lookup still run from the commit port through the entry update in one clock. In the reduced store (`make synth SYN_BUILD=reduced SYN_TOP=cfec_synd_store`, 194,504 cells) the touched lookup has -45.4 ps at WC from port to port under the unit port budgets, +1,830 ps from register to register, and the zero flags +1,403.7 ps. The full-size store has not been synthesized since the change, and from the earlier full-size figures these two paths are expected to miss by about 0.25 ns in the store alone. |
 | Layout of the reduced build not finished | the engine bank, the aligner, the output stage, the combiner, the scheduler and the window's hold buffer (`cfec_ram_1r1w`) are laid out clean (Layout), all with the earlier minimum input delay of 250 ps, and the scheduler, combiner, aligner and engine bank have changed since. The deframer and the interleaver were stopped in detailed routing and the tracker in global placement. The window slot was last stopped in detailed routing on one stubborn violation, and the crossbar has not been run since its pin placement failed. The commit arbiter, the registers, the deskew, the store slot and the hard-decision stripe (`cfec_ram_1p`, still running when this release was made) have not been laid out, and about 7,900 cells of the window have no block. |
