@@ -155,7 +155,7 @@ one-step induction of the sampled values.
      - smtbmc bitwuzla
      - 2, induction
      - pass, unbounded
-     - 191 to 218 s a task in CI (Runs)
+     - 96 to 204 s a task in CI (Runs)
    * - ``proof_n8`` in ``make test``, seed 1
      - Verilator
      - 40,000 clocks
@@ -430,14 +430,14 @@ from its own start, which is shorter than the limits in the sby files. A run
 that fails, errors, runs out of time or leaves a property undecided fails the
 target.
 
-The times below are from the ``make formal`` step of one ``.ci/run`` on a
-clean clone, eleven runs on 8 cores with two layouts and two syntheses beside
-them. We also ran ``scripts/formal.sh`` with ``FORMAL_JOBS=2``, two runs at a
-time on a machine shared with other jobs at a load average of about 30. Every run
-passed, the store tasks in 152 to 271 s, ``flip_order`` in 219 s,
-``sched_latency`` in 36 s and ``output_order`` in 21 s, and the whole target
-in about 20 minutes. The 600 s limit leaves more than twice the longest of
-these.
+The times below are from ``make formal`` on this release with
+``FORMAL_JOBS=3``, three runs at a time on 8 cores beside test builds and two
+syntheses at a load average of about 12. Every run passed and the target took
+about 8 minutes. The store and scheduler proofs were also run on their own
+while the zero flag was registered and the flush was added, four at a time at
+a load of about 30, and took 357 to 549 s a task. That is the closest any run
+has come to the 600 s limit, so a two-core machine that is busy with other
+work can still reach it.
 
 .. list-table::
    :header-rows: 1
@@ -453,32 +453,26 @@ these.
      - smtbmc bitwuzla
      - 2, induction
      - pass, unbounded
-     - 191 to 218 s a task
+     - 96 to 204 s a task
    * - ``sched_latency``
      - N = 32
      - abc pdr
      - unbounded
      - pass, unbounded
-     - 29 s
+     - 56 s
    * - ``output_order``
      - N = 8, 128 beats
      - smtbmc bitwuzla
      - 5, induction
      - pass, unbounded
-     - 9 s
+     - 12 s
    * - ``flip_order``
      - N = 16
      - smtbmc bitwuzla
      - 3, induction
      - pass, unbounded
-     - 241 s, 162 s of processor time (run alone beside other jobs at a
-       load of about 9)
+     - 194 s
 
-The store and scheduler proofs were run again on their own after the zero
-flag was registered and the flush was added, with the machine at a load of
-about 30. Stores 0 to 7 passed in 357 to 549 s a task, four at a time, and
-``sched_latency`` passed in 85 s. ``make formal`` as a whole has not been run
-since.
 
 Faults planted in copies
 ~~~~~~~~~~~~~~~~~~~~~~~~
