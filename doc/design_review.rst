@@ -189,7 +189,7 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        empty and start-marked, so the block before it is flagged by the
        successor rule. The model does the same.
      - ``decoder_flush_n32`` (the block before the gap leaves flagged); ``top_qpsk_slip_resync_noisy_n128`` (automatic resynchronization near the threshold, every unflagged block against the payload); the scheduler proof (a block before an empty or start-marked slot leaves flagged)
-     - STATUS_R17
+     - passes
    * - R18
      - The flush races the fill stream. With three cores a block takes about
        21 clocks, so a shift forced 16 clocks after the last one can cut the
@@ -203,7 +203,7 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        preload and the drain follow one shift event, and every interval has
        16 consecutive slots, which the scheduler checker asserts.
      - ``top_qpsk_three_core_resync_n128``; ``top_qpsk_resync_reset_after_n128`` and ``top_qpsk_resync_reset_before_n128`` (``rst_n`` a few clocks after and before the decision); ``decoder_flush_n32``; the scheduler proof (16 consecutive slots per interval, the forced-shift rule)
-     - STATUS_R18
+     - passes
    * - R19
      - The two one-clock moves stack. With the budget stage the last late
        commit lands one slot later, and a registered zero flag shows it two
@@ -216,7 +216,7 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        model and the RTL. The decoder checker asserts that no commit addresses
        a store at or after its retirement check.
      - ``decoder_late_n32`` (a late bank 1 commit makes the retiring pair nonzero, both blocks leave flagged); the checker assertion in every decoder and top-level case
-     - STATUS_R19
+     - passes
    * - R20
      - A registered zero flag sees a commit or not depending on idle clocks,
        because commits were applied in the clock after an advance, and gating
@@ -228,7 +228,7 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        fill writes up to the shift. The specification states the rules in
        slots.
      - ``decoder_idle_n32`` (idle clocks before writes 0, 1 and 15 of every block) and ``decoder_gaps_n32``, bit for bit against the model
-     - STATUS_R20
+     - passes
    * - R21
      - A registered clock-gate enable lags the first read of a bank that was
        gated for the whole last interval, so its tile 0 decodes are lost.
@@ -237,7 +237,7 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        ready pair, before slot 0 and before slot 8, and then follows the
        reads. The read enable stays the functional gate.
      - the engine bank checker (every read is taken and every decode moves on through the gate) in every decoder and top-level case; the scheduler proof (the enable leads the read); ``top_qpsk_target3_n128`` with gating at 8.7 dB
-     - STATUS_R21
+     - passes
    * - R22
      - A data clock whose symbols entered on both sides of an apply load, with
        ports skewed by part of a clock or with idle clocks, is demapped with an
@@ -247,7 +247,7 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        enters. The front end is 8 clocks deep with idle clocks counted, and a
        data clock that straddles the load is substituted.
      - ``top_qpsk_mode_change_offset_n32``, ``top_qpsk_mode_change_gaps_n32``, ``top_mix1_n32``, ``top_mix2_n32``, ``top_mix3_n32``, ``top_mix6_n32``
-     - STATUS_R22
+     - rule in the specification and the design; the six cases agree with the design when the model takes the rule at frame offset 0, but two full-size cases then differ, so the model keeps the earlier offset-0 write clock and the six cases are known issues
    * - R23
      - ``presetn`` in the clocks after an apply loads leaves open which set
        governs the samples that entered between the load and the reset.
@@ -257,7 +257,7 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        set, and a change of modulation or core count made by it sends the
        aligners to hunt.
      - ``top_qpsk_presetn_at_load_n32``, ``top_qpsk_presetn_after_load_n32``, ``top_qpsk_presetn_in_apply_n32``
-     - STATUS_R23
+     - the model follows the rule; ``top_qpsk_presetn_at_load_n32`` still differs from the design (known issue), the other two pass
    * - R24
      - A core-count apply before synchronization. A boundary of the
        unsynchronized read-side timer within the 8 clocks before the aligners
@@ -267,7 +267,7 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
      - The count that bounds an ID is the one that the samples at the read
        side entered with, at every boundary of the timer.
      - ``deskew_n32`` (core-count change just before synchronization); ``top_qpsk_gap_apply_n32``, ``top_qpsk_gap_apply_early_n32`` and ``top_qpsk_gap_apply_late_n32`` (no alarm)
-     - STATUS_R24
+     - passes
    * - R25
      - Core IDs are not found with the default settings at the 16QAM
        threshold, because every marker with a bit error restarts the run.
@@ -276,7 +276,7 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        matched and whose ID field and its check bits are right. Other markers
        neither extend nor restart the run. The marker format is unchanged.
      - ``top_qam16_noisy_n128`` with the default settings; ``model_core_id_qam16_n128`` (frames until every ID is accepted at 14.7 dB); ``top_qam16_core_id_n32``; ``aligner_n32`` and ``aligner_n128``
-     - STATUS_R25
+     - passes
    * - R26
      - With ``FAULT_EXIT`` at 1, a core that is bad for one group, followed by
        a group shorter than 8 valid clocks, is never erased.
@@ -284,7 +284,7 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
      - The fault states of groups that no set change took are ORed until a
        set takes them.
      - ``combiner_n32`` and ``combiner_n128`` (a fault followed by short groups); ``top_qpsk_fault_short_group_n32``
-     - STATUS_R26
+     - passes
    * - R27
      - The skew-overflow rule spoke of the spread of locked lanes while the
        design counted leads outside 1 to READ_MARGIN plus the limit.
@@ -294,4 +294,4 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        Within the limit the read side resynchronizes, and beyond it the late
        lanes are in overflow.
      - ``top_qpsk_slip_repeat_n32``, ``top_qpsk_skew_overflow_n32``, ``deskew_n32``
-     - STATUS_R27
+     - passes

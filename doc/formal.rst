@@ -473,7 +473,6 @@ work can still reach it.
      - pass, unbounded
      - 194 s
 
-
 Faults planted in copies
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
