@@ -241,7 +241,7 @@ choices took 69 seconds), and the earlier run took about 18 minutes per slot.
 |---|---|---|---|---|
 | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top`, this release | 528,963 | 6 fakeregfile_128x64 | +545.1 / +1,554.1 ps | 39:50 / 1.6 GB |
 | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top`, before the registered zero test | 507,991 | 6 fakeregfile_128x64 | -34.2 / +1,279.8 ps | 31:00 / 1.5 GB |
-| `make synth SYN_BUILD=full SYN_TOP=cfec_top` | not finished | | | second attempt stopped after 2:03:30 just after ABC, before the netlist was written (4.8 GB peak), first attempt after 57 minutes before technology mapping (2.4 GB peak) |
+| `make synth SYN_BUILD=full SYN_TOP=cfec_top`, third attempt, RTL before the registered zero test, the budget stage and the flush | 3,741,400 | 8 fakeram7_64x256, 69 fakeregfile_128x64, 16 fakeregfile_64x64 | -8,417.4 / -2,272.8 ps from register to register | 3:22:02 / 9.8 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_synd_store` | 931,933 (8 slots of 108,270, 1,024 entries of 684) | none | +1,816.6 / +2,155.7 ps; -243.5 / +390.0 ps from the commit port to the zero flags | 43:45 / 2.4 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_window` | 1,519,712 (8 slots of 158,487, crossbar 162,126) | 8 fakeram7_64x256, 16 fakeregfile_64x64 | +1,603.9 / +2,065.5 ps | 8:13 / 4.4 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_engine_bank` (one of 5) | 76,066 (16 engines of 3,283) | none | +1,828.6 / +2,155.8 ps | 4:28 / 0.5 GB |
@@ -304,8 +304,12 @@ marginal, and it has not been timed after placement (Known issues).
 
 ### Full-size top
 
-The full-size top has been started twice with the settings above and has not
-finished. Both runs were stopped by hand, and their steps took these times:
+The full-size top was started three times with the settings above. The first
+two runs were stopped by hand, and their steps took these times. The third,
+started first thing in a session on the RTL before the registered zero test,
+the budget stage and the flush, ran to the end in 3:22:02 at a peak of 9.8 GB
+(2:59 of it in Yosys, 64 minutes of that in ABC), and its figures are in the
+table above and under Known issues.
 
 | Step | First attempt | Second attempt |
 |---|---|---|
@@ -520,7 +524,7 @@ The blocks not yet in the table stand as follows:
 
 | Item | Reason |
 |---|---|
-| Full-size top not synthesized | `make synth SYN_BUILD=full SYN_TOP=cfec_top` has been stopped twice on a loaded machine (load average 20 to 40 for most of each run). The first attempt was stopped after 57 minutes at the end of coarse synthesis. The second reached ABC after 36 minutes at a peak of 4.8 GB, mapped all 49 modules in 88 minutes, and was stopped after 2:03:30 in the clean-up that follows, before the netlist was written (Synthesis, Full-size top). The full size was then synthesized unit by unit (Synthesis), every unit of the top on its own, which adds up to about 3.7 million cells with every copy counted. The top's own wiring and the paths between units are not timed at full size. |
+| Full-size top timing | the third attempt at `make synth SYN_BUILD=full SYN_TOP=cfec_top` finished, on the RTL as it stood before this release's closure changes (3,741,400 cells, 3:22:02 and 9.8 GB on this 8-core machine beside test builds). Its worst register path, -8,417.4 ps at WC and -2,272.8 ps at BC after synthesis with ideal clocks and no buffering, runs from the arbiter's `pending` flag through the crossbar into the flip states of a window slot, where one NAND2 of the slot's flip-tile decode drives 2,080 loads and takes 7.47 ns. Without that net the path still takes about 3.2 ns against 2.5 ns, so the flip-tile decode of a window slot needs a register stage or a buffer tree of its own at full size. The final RTL has not been synthesized at full size whole (a run takes more than three hours), and the named paths of the third attempt were still being reported when this release was made. |
 | Reduced top hold at BC with ideal clocks | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` on this release meets setup from register to register at both corners (+545.1 ps at WC, +1,554.1 ps at BC, from the arbiter's `commit_base` into the window's flip states), but its hold slack with ideal clocks is -11.9 ps at BC (+37.9 ps at WC), which placement and the clock tree have not yet been given the chance to repair. Paths from the resets are left out, because the resets are unbuffered until placement. The named path from the commit registers to the store's zero flags found no cells by its name pattern. |
 | Budget scan at full size | the scan now has a pipeline stage of its own (Arbitration in the specification), so no loop from the registered grants through a scan closes within one clock. `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` on the two-stage arbiter gave +114.3 ps at WC from register to register (`budget_valid` to `select_admitted`) and +1,328 ps at BC, against -341.7 ps before. That run left -116.1 ps at WC on an input-port path (`issue.advance` through the commit ports into the flip-write count), which a later change reduced to one gate. The full-size arbiter has not been synthesized again since, and the reduced arbiter of the final RTL has +698.4 ps at WC. |
 | Store read select and touched lookup at full size | the zero flags are now registered from the registered entries (Schedule in the specification), so the commit path ends at the entries and the zero-flag registers. The store's read select and its touched lookup still run from the commit port through the entry update in one clock. In the reduced store (`make synth SYN_BUILD=reduced SYN_TOP=cfec_synd_store`, 194,504 cells) the touched lookup has -45.4 ps at WC from port to port under the unit port budgets, +1,830 ps from register to register, and the zero flags +1,403.7 ps. The full-size store has not been synthesized since the change, and from the earlier full-size figures these two paths are expected to miss by about 0.25 ns in the store alone. |
