@@ -320,7 +320,7 @@ table above and under Known issues.
 | Netlist clean-up and write, then timing | not reached | stopped at the start (`splitnets`) |
 | Load average | near 30 | 3 at the start, 20 to 40 from the techmap on |
 
-What we learned from the two runs:
+What we learned from the first two runs:
 
 - No single pass took the first attempt's 44 minutes. The log and the
   module dump written after coarse synthesis show that both coarse steps had
@@ -340,10 +340,11 @@ What we learned from the two runs:
   slices in as ports would let them merge and save about 15 minutes of ABC
   by the unit logs.
 
-No setting was changed for the second attempt, because neither log shows a
-pass that the unit runs did not also run. The second attempt was stopped at
-2:03:30 because of the time set for it, so the cell counts, memory macros,
-timing and named paths of the full-size top are still missing.
+No setting was changed for the second or the third attempt, because neither
+log showed a pass that the unit runs did not also run. The third attempt was
+left to finish and did so. The aligners, combiners and engine banks now take
+their slices as ports, so identical copies merge before mapping, but that
+change came after the third attempt started.
 
 Cells per unit in the reduced top of this release (`make synth
 SYN_BUILD=reduced SYN_TOP=cfec_top`, 528,963 cells):
