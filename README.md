@@ -540,7 +540,7 @@ The blocks not yet in the table stand as follows:
 | Reliability marks at LLR 16 | `make sweep` puts the double-precision threshold with marks at LLR 12 about 0.04 dB lower (7.608 against 7.648 dB). The mark level follows the quantizer thresholds 4, 8 and 16, chosen so that a wrong bit is almost never marked. |
 | Commit budget against the sweep rule | with the two-stage budget, `make sweep` puts P = 8 at 0.056 dB above the unlimited schedule with reliability marks and 0.040 dB without, so the architecture's rule (the smallest power of two within 0.05 dB) picks 16 where the marks are used. The RTL keeps COMMIT_BUDGET = 8, because 16 doubles the flip ports of the arbiter, the crossbar and the window slots. P = 16 is within 0.001 dB of unlimited. Target 2 holds at P = 8 (0.010 dB). |
 | Equal erased frames in the scoreboard | after an output truncation the scoreboard pairs the design's frames with the model's by whole frames in stream order. Inside a run of identical erased frames a lost or duplicated frame cannot be seen in the data, and only the comparison of `OUT_TRUNCATIONS` and `OUT_DROPPED_BEATS` at the end of a case catches it. After `rst_n` the first frame whose first beat matches is still taken. |
-| Data-clock write clock at frame offset 0 | Deskew and lane reorder says a lane writes a data clock in the valid clock of the word after the one that holds its first symbol, which at frame offset 0 is one clock after the data clock's own word. With that rule in the model, the six apply-boundary cases at N = 32 (`top_qpsk_mode_change_offset_n32`, `top_qpsk_mode_change_gaps_n32`, `top_mix1_n32`, `top_mix2_n32`, `top_mix3_n32`, `top_mix6_n32`) agree with the design bit for bit, but `top_qpsk_swap_slip_n128` and `top_qpsk_three_core_resync_n128` differ from it in a few bits of flagged frames. The model therefore keeps its earlier rule (the clock of the word that holds the data clock's last symbol, which differs only at offset 0), those two full-size cases pass, and the six cases are known issues again. Whether the design writes such a data clock differently at the two sizes, or the model misplaces something else at full size, has not been found. Every differing beat is in a frame that both flag. |
+| Data-clock write clock at frame offset 0 | Deskew and lane reorder says a lane writes a data clock in the valid clock of the word after the one that holds its first symbol, which at frame offset 0 is one clock after the data clock's own word. With that rule in the model, the six apply-boundary cases at N = 32 (`top_qpsk_mode_change_offset_n32`, `top_qpsk_mode_change_gaps_n32`, `top_mix1_n32`, `top_mix2_n32`, `top_mix3_n32`, `top_mix6_n32`) agree with the design bit for bit, but `top_qpsk_swap_slip_n128` and `top_qpsk_three_core_resync_n128` differ from it in a few bits of flagged frames. The model therefore keeps its earlier rule (the clock of the word that holds the data clock's last symbol, which differs only at offset 0), those two full-size cases pass, and the six cases are known issues again. Whether the design writes such a data clock differently at the two sizes, or the model misplaces something else at full size, has not been found. In the six cases every differing beat is one where the model's own beat also differs from the transmitted payload, and no `tuser` flag differs. |
 | `presetn` in the clocks after an apply loads | with `presetn` falling 4 clocks after the load of an apply to three cores (`top_qpsk_presetn_at_load_n32`), beats 7 to 25 of the frame read at the load differ from the model by 1 to 18 bits, the design sends five frames between that frame and the synchronization gap where the model sends four, and `RESYNCS` counts 2 against the model's 1. The model follows Resets and Configuration and apply in the specification (`presetn` acts like a load of the reset values in its first low clock). Whether the design or the model is wrong has not been shown. `presetn` one clock before the load, during a pending apply and after the load passes. |
 | Proof times on a small machine | `make formal` runs at most as many tasks as there are cores, each in one process with a limit of 600 s, and a task that reaches it fails. With two tasks at a time at a load average of about 30 every task passed in about 20 minutes (store tasks 152 to 549 s, `flip_order` 219 to 241 s). A two-core machine that is also busy with other work can still reach the limit. |
 | Re-enabled core in the model | a stopped core's aligner starts in hunt when it is enabled again, in the design and the model, but no case of the suite enables a stopped core again under traffic. The model checks core IDs only at synchronized frame decisions, so the ID bound at boundaries of the unsynchronized timer is checked by `deskew_n32` and by the absence of `ID_ALARM` in `top_qpsk_gap_apply*_n32` only. |
