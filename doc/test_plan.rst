@@ -517,8 +517,8 @@ Results
 -------
 
 The figures below are from ``make coverage`` over one ``make test`` run of
-every N = 32 and unit test, after the exclusions. Every file reaches 100% of
-its points except these:
+every N = 32 and unit test on this release, after the exclusions. Every file
+reaches 100% of its points except these:
 
 .. list-table::
    :header-rows: 1
@@ -527,27 +527,25 @@ its points except these:
    * - File under ``rtl/``
      - Line points hit
      - Branch points hit
+   * - ``front/cfec_aligner.sv``
+     - 37 of 37 (100%)
+     - 73 of 74 (99%)
    * - ``front/cfec_deskew_lane.sv``
      - 8 of 8 (100%)
      - 16 of 17 (94%)
    * - ``front/cfec_deskew_read.sv``
-     - 46 of 47 (98%)
-     - 112 of 113 (99%)
+     - 52 of 53 (98%)
+     - 120 of 121 (99%)
    * - Total
-     - 446 of 447 (99.8%)
-     - 737 of 739 (99.7%)
+     - 500 of 501 (99.8%)
+     - 780 of 783 (99.6%)
 
-The points still missed are the age saturation of a deskew lane and the arm
-of the read side for a lane one frame ahead of it.
-
-Of the 73 cover points, 71 were hit in that run. These were not:
-
-- ``c_budget_drop``, which only the full-size decoder runs reach, and whose
-  models are built without coverage;
-- ``c_core_count_change_in_traffic``, whose test
-  ``top_qpsk_core_count_change_n32`` was then a known issue and so did not
-  count. The test has passed since, and its database records the point, but
-  the whole run has not been repeated.
+The points still missed in the deskew are the age saturation of a deskew lane
+and the arm of the read side for a lane one frame ahead of it. In the aligner
+the branch that locks on the first match (``LOCK_CNT`` of 1) is not reached,
+because no test at N = 32 or of the units sets that value. All 85 planned
+cover points were hit, with ``c_budget_drop`` excluded because only the
+full-size decoder runs reach it, and their models are built without coverage.
 
 The APB access in the first clock after ``rst_n`` is reached since the top
 testbench writes its reset request with a nonblocking assignment, so that
