@@ -533,7 +533,7 @@ The blocks not yet in the table stand as follows:
 | Window and store remainders not laid out | the window's own logic (61,194 cells) and the store's own logic (6,196 cells) sit in the window and store modules beside their slots. In the window about 53,200 of them are the eight hard-decision stripes and the hold buffer, which at N = 32 are flop arrays behind the RAM wrappers and can be named as blocks (`cfec_ram_1p`, `cfec_ram_1r1w`). They have been synthesized as such and meet timing, but their layouts have not been run. The other 7,900 or so cells of the window, and in the store the fill contributions, the store decode and the bank read selects, need modules of their own to be laid out. |
 | Port budgets between units | every block is timed with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The window crossbar is combinational between the commit arbiter's flip ports and the slots' flip rows, so a path through the three is timed only at the top (see the setup row above). The minimum input delay is 75 ps, the smallest clock insertion delay at BC that a layout has measured (`cfec_ram_1r1w`, whose `final_clock_latency_BC.rpt` gives 75.0 to 95.2 ps). Every layout in the Layout table was made with the earlier 250 ps, so their input hold paths have not been checked at 75 ps. The outputs keep a minimum delay of -10 ps. |
 | CI time on two cores | `taskset -c 0,1 .ci/run` took 1 h 43 min 44 s on a clean clone (9,579 CPU seconds) while syntheses and layouts kept the other six cores busy, against an aim of well under 100 minutes and the 120 minutes after which a CI run does not land. This is the second attempt at the figure (the first was stopped). Since then the five full-size decoder cases are left out on fewer than four cores, which saves about 1,400 CPU seconds, and 22 cases were added (21 top-level cases of about 4 s each at N = 32, and `arbiter_budget`, whose model takes 86 CPU seconds to build). Neither change, nor the proof runner that now runs at most as many proofs as there are cores, has been measured on two cores, because this round kept every core busy with development runs and no idle two-core run fitted before landing. On eight cores `.ci/run` took 30 min 21 s with the new cases against the aim of 30 minutes, and 27 min 28 s before them (Test command). Verilator's hierarchical blocks were tried for the window slot, store slot and engine (the engine bank is refused because of its modport ports) and cut the N = 32 decoder's C++ from 42 to 23 MB, but they are not used, because their builds warn and report a false combinational loop and no test has run on them. |
-| Excluded cover point | `c_budget_drop` cannot be reached at N = 32, where a bank has four lanes of at most two flips against a budget of 8. The full-size decoder cases reach it but are built without coverage, and an instrumented arbiter test at N = 128 did not finish compiling in 45 minutes. It is excluded in `dv/coverage_waivers.txt` with this reason, and `make coverage` prints it. |
+| Excluded cover point | `c_budget_drop` cannot be reached at N = 32, where a bank has four lanes of at most two flips against a budget of 8. The full-size decoder cases reach it but are built without coverage, and an instrumented arbiter test at N = 128 did not finish compiling in 45 minutes. It is excluded in `dv/coverage_waivers.txt` with this reason, and `make coverage` prints it. Two new cover points are bound but not planned for the same kind of reason: `c_late_drop_after_budget_drop` needs a budget drop, and `c_report_with_last_clock` needs a resynchronization decided in the clock of the frame's last data clock, which the 16 overhead clocks of an N = 32 frame never allow. |
 | Mutants | m16 (one more clock edge for a disabled combiner) survives `combiner_n32` and is waived, because no killing test or proof of equivalence was found. m14 is proved equivalent with eqy on every run. The draw now takes only statements that reach the netlist, so m23 and m31 to m35, which fell in functions run only at elaboration or on lines that are gone, have left the table. m05 and m11 left it when the arbiter and the window were restructured, and m37 and m38 were drawn in their place. m38 is killed by `deskew_n32`. m37 (the three-core flag of a drained block inverted) survived `decoder_errors_n32`, whose testbench never changed that flag, so the testbench now switches it every two blocks and checks it on every descriptor, and m37 is killed. |
 | Full-size decoder smoke case outside CI | `decoder_smoke_errors_n128` runs from `make test-full`, because it needs a full-size decoder model of its own. The five `decoder_*_n128` cases in CI check the same decoder bit for bit. |
 | Threshold lag on a factor step | the factor strobed with a group sets the thresholds of the next group (Channel-quality tracker), so a step in the enhancement factor is quantized one group late, and two groups late after a group shorter than 8 valid clocks. At σ² = 1,024 a doubling of the factor marks wrong bits reliable at about 3e-5 for that group. Groups shorter than 16 valid clocks also bias E low, and repeated groups of fewer than 8 valid clocks never leave the reset set. Design review row R16. |
