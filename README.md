@@ -516,7 +516,7 @@ The blocks not yet in the table stand as follows:
 - `cfec_window_xbar` failed in pin placement (6,521 ports against 2,980
   positions on M4 and M5), before pins were allowed on M4 to M7.
 - `cfec_ram_1p` in the window's shape is synthesized and meets setup and hold
-  at both corners (`make synth`), and its layout was still running when this
+  at both corners (`make synth`), and its layout was stopped unfinished when this
   release was made.
 - `cfec_commit_arbiter`, `cfec_regs`, `cfec_deskew` and `cfec_synd_store_slot`
   have not been run.
@@ -529,7 +529,7 @@ The blocks not yet in the table stand as follows:
 | Reduced top hold at BC with ideal clocks | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` on this release meets setup from register to register at both corners (+545.1 ps at WC, +1,554.1 ps at BC, from the arbiter's `commit_base` into the window's flip states), but its hold slack with ideal clocks is -11.9 ps at BC (+37.9 ps at WC), which placement and the clock tree have not yet been given the chance to repair. Paths from the resets are left out, because the resets are unbuffered until placement. The named path from the commit registers to the store's zero flags found no cells by its name pattern. |
 | Budget scan at full size | the scan now has a pipeline stage of its own (Arbitration in the specification), so no loop from the registered grants through a scan closes within one clock. `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` on the two-stage arbiter gave +114.3 ps at WC from register to register (`budget_valid` to `select_admitted`) and +1,328 ps at BC, against -341.7 ps before. That run left -116.1 ps at WC on an input-port path (`issue.advance` through the commit ports into the flip-write count), which a later change reduced to one gate. The full-size arbiter has not been synthesized again since, and the reduced arbiter of the final RTL has +698.4 ps at WC. |
 | Store read select and touched lookup at full size | the zero flags are now registered from the registered entries (Schedule in the specification), so the commit path ends at the entries and the zero-flag registers. The store's read select and its touched lookup still run from the commit port through the entry update in one clock. In the reduced store (`make synth SYN_BUILD=reduced SYN_TOP=cfec_synd_store`, 194,504 cells) the touched lookup has -45.4 ps at WC from port to port under the unit port budgets, +1,830 ps from register to register, and the zero flags +1,403.7 ps. The full-size store has not been synthesized since the change, and from the earlier full-size figures these two paths are expected to miss by about 0.25 ns in the store alone. |
-| Layout of the reduced build not finished | the engine bank, the aligner, the output stage, the combiner, the scheduler and the window's hold buffer (`cfec_ram_1r1w`) are laid out clean (Layout), all with the earlier minimum input delay of 250 ps, and the scheduler, combiner, aligner and engine bank have changed since. The deframer and the interleaver were stopped in detailed routing and the tracker in global placement. The window slot was last stopped in detailed routing on one stubborn violation, and the crossbar has not been run since its pin placement failed. The commit arbiter, the registers, the deskew, the store slot and the hard-decision stripe (`cfec_ram_1p`, still running when this release was made) have not been laid out, and about 7,900 cells of the window have no block. |
+| Layout of the reduced build not finished | the engine bank, the aligner, the output stage, the combiner, the scheduler and the window's hold buffer (`cfec_ram_1r1w`) are laid out clean (Layout), all with the earlier minimum input delay of 250 ps, and the scheduler, combiner, aligner and engine bank have changed since. The deframer and the interleaver were stopped in detailed routing and the tracker in global placement. The window slot was last stopped in detailed routing on one stubborn violation, and the crossbar has not been run since its pin placement failed. The commit arbiter, the registers, the deskew, the store slot and the hard-decision stripe (`cfec_ram_1p`, whose run was stopped unfinished to leave the machine to the checks) have not been laid out, and about 7,900 cells of the window have no block. |
 | Window and store remainders not laid out | the window's own logic (61,194 cells) and the store's own logic (6,196 cells) sit in the window and store modules beside their slots. In the window about 53,200 of them are the eight hard-decision stripes and the hold buffer, which at N = 32 are flop arrays behind the RAM wrappers and can be named as blocks (`cfec_ram_1p`, `cfec_ram_1r1w`). They have been synthesized as such and meet timing, but their layouts have not been run. The other 7,900 or so cells of the window, and in the store the fill contributions, the store decode and the bank read selects, need modules of their own to be laid out. |
 | Port budgets between units | every block is timed with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The window crossbar is combinational between the commit arbiter's flip ports and the slots' flip rows, so a path through the three is timed only at the top (see the setup row above). The minimum input delay is 75 ps, the smallest clock insertion delay at BC that a layout has measured (`cfec_ram_1r1w`, whose `final_clock_latency_BC.rpt` gives 75.0 to 95.2 ps). Every layout in the Layout table was made with the earlier 250 ps, so their input hold paths have not been checked at 75 ps. The outputs keep a minimum delay of -10 ps. |
 | CI time on two cores | `taskset -c 0,1 .ci/run` took 1 h 43 min 44 s on a clean clone (9,579 CPU seconds) while syntheses and layouts kept the other six cores busy, against an aim of well under 100 minutes and the 120 minutes after which a CI run does not land. This is the second attempt at the figure (the first was stopped). Since then the five full-size decoder cases are left out on fewer than four cores, which saves about 1,400 CPU seconds, and 22 cases were added (21 top-level cases of about 4 s each at N = 32, and `arbiter_budget`, whose model takes 86 CPU seconds to build). Neither change, nor the proof runner that now runs at most as many proofs as there are cores, has been measured on two cores, because this round kept every core busy with development runs and no idle two-core run fitted before landing. On eight cores `.ci/run` took 30 min 21 s with the new cases against the aim of 30 minutes, and 27 min 28 s before them (Test command). Verilator's hierarchical blocks were tried for the window slot, store slot and engine (the engine bank is refused because of its modport ports) and cut the N = 32 decoder's C++ from 42 to 23 MB, but they are not used, because their builds warn and report a false combinational loop and no test has run on them. |
