@@ -493,6 +493,17 @@ counters at the end.
        clocks, all lanes in time), and a port 8 clocks past the limit
      - ``top_qpsk_slip_repeat_n32``, ``top_qpsk_skew_overflow_n32``
      -
+   * - a change to three cores and back to four under traffic, with every
+       frame between the disturbances decoded, in QPSK and in 16QAM with
+       swapped and skewed ports
+     - ``top_qpsk_core_count_return_n32``, ``top_qam16_core_count_return_n32``
+     -
+   * - a core stopped and started again in three-core mode while its port
+       carries only the unused core or a copy of another core, and a started
+       core at a skew of its own that makes the read side resynchronize
+     - ``top_qpsk_core_swap_noise_n32``, ``top_qpsk_core_swap_id_n32``,
+       ``top_qam16_core_swap_skew_n32``
+     -
    * - seeded scenarios mixing modulation, core count, swaps, skew, noise,
        factor swings, idle clocks, backpressure and stall patterns
      - ``top_mix1_n32``, ``top_mix2_n32``, ``top_mix3_n32``, ``top_mix6_n32``
@@ -505,6 +516,15 @@ skews of 0 to 128 DP symbols, one change of modulation, core count or both
 that is applied and later applied back, and the line settings. The run prints
 what was drawn. ``+trace_frames`` prints every frame the sink takes with the
 transmitted frame its first beat is nearest to.
+
+Two options make a run check more than the model. With ``+expect_decoded``
+every frame must leave unflagged when it and the frames read on either side of
+it in the same synchronization had no lane substituted and were not read at
+the boundary where an apply loads, and the stretch before, between and after
+the applies must each hold at least four such frames. With
+``+expect_no_id_alarm`` the ``ID_ALARM`` interrupt source must still be clear
+at the end. Both are used by the cases that stop and start cores, because the
+model checks core IDs only when a synchronized read side decides a frame.
 
 For the repeated symbols at the skew limit, the design and the model serve
 the lane again with a lead of 2 and count no overflow, although the spread of

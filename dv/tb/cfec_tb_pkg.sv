@@ -136,6 +136,8 @@ package cfec_tb_pkg;
     int       reset_boundary;
     int       error_prints;
     bit       draining;  // no beat will follow and the model has run on
+    bit       flagged_frame[int];  // transmitter frames with a flagged beat
+    bit       finished_frame[int];  // transmitter frames taken whole
 
     // Frame choice after a truncation, one entry per candidate model frame
     bit       choosing;
@@ -445,6 +447,7 @@ package cfec_tb_pkg;
         end
       end else begin
         flagged_beats++;
+        flagged_frame[count] = 1'b1;
       end
 
       // Latency of every block ending in this beat
@@ -466,6 +469,7 @@ package cfec_tb_pkg;
       beat_index++;
       if (last != 0) begin
         frames_done++;
+        finished_frame[count] = 1'b1;
         close_frame();
       end
       return 1'b1;

@@ -129,6 +129,20 @@ module cfec_top_tb;
   longint resyncs_seen;
   longint model_apply_clock;  // clock whose model step takes a timed apply first
 
+  // Reads of the model's read side, for +expect_decoded
+  typedef struct {
+    int     frame;
+    longint epoch;      // resynchronizations before the read
+    bit     disturbed;  // a lane was substituted
+  } read_record_t;
+
+  bit           expect_decoded;
+  bit           expect_no_id_alarm;
+  read_record_t read_log           [$];
+  int           apply_frames       [$];  // frame read at the boundary of each apply's load
+  longint       reads_logged;
+  longint       substituted_logged;
+
   always @(posedge clk) begin
     if (model_open) begin
       bit next_valid;
@@ -149,6 +163,7 @@ module cfec_top_tb;
         resyncs_seen <= cfec_dpi_event(0);
         resync_clock <= clock_count;
       end
+      if (expect_decoded) log_read();
 
       // Beats queued before this mark left before the reset
       if (model_rst_n && !next_rst_n) begin
@@ -427,6 +442,7 @@ module cfec_top_tb;
     apb_write(ADDR_CFG_MODE, 32'(mode));
     apb_write(ADDR_CTRL, CTRL_APPLY);
     model_apply(mode);
+    apply_frames.push_back(frame);
     apb_read(ADDR_STATUS, status);
     if ((status & STATUS_APPLY_PENDING) == 0)
       fail("STATUS.APPLY_PENDING is low right after CTRL.APPLY");
@@ -580,6 +596,80 @@ module cfec_top_tb;
              counter_value["FRAMES_OUT"], counter_value["RESYNCS"]);
   endfunction
 
+  // DECODED FRAMES
+  // With +expect_decoded a frame must leave unflagged when it and the frames
+  // read on either side of it in the same synchronization are undisturbed,
+  // that is, read with no lane substituted and not at the boundary where an
+  // apply loads. The stretch before, between and after the applies must each
+  // show DECODED_MIN such frames at the sink.
+  localparam int DECODED_MIN = 4;
+
+  function automatic void log_read();
+    longint reads;
+    longint substituted;
+    reads = cfec_dpi_event(3);
+    substituted = cfec_dpi_event(2);
+    if (reads > reads_logged) begin
+      read_record_t record;
+      record.frame = (cfec_dpi_next_frame() - 1) & 'hFFFF;
+      record.epoch = cfec_dpi_event(0);
+      record.disturbed = substituted != substituted_logged;
+      read_log.push_back(record);
+    end
+    reads_logged = reads;
+    substituted_logged = substituted;
+  endfunction
+
+  function automatic bit read_disturbed(int index);
+    foreach (apply_frames[k]) if (apply_frames[k] == read_log[index].frame) return 1'b1;
+    return read_log[index].disturbed;
+  endfunction
+
+  function automatic void check_decoded();
+    int decoded[$];
+    int stretch;
+    decoded.push_back(0);
+    stretch = 0;
+    for (int i = 0; i < read_log.size(); i++) begin
+      int frame;
+      frame = read_log[i].frame;
+      foreach (apply_frames[k]) begin
+        if (apply_frames[k] == frame) begin
+          decoded.push_back(0);
+          stretch++;
+        end
+      end
+      if (i == 0 || i + 1 >= read_log.size()) continue;
+      if (read_log[i-1].epoch != read_log[i].epoch || read_log[i+1].epoch != read_log[i].epoch)
+        continue;
+      if (read_disturbed(i - 1) || read_disturbed(i) || read_disturbed(i + 1)) continue;
+      if (!scoreboard.finished_frame.exists(frame)) continue;
+      if (scoreboard.flagged_frame.exists(frame)) begin
+        fail($sformatf("frame %0d left flagged between undisturbed frames", frame));
+      end else begin
+        decoded[stretch]++;
+      end
+    end
+    foreach (decoded[k]) begin
+      $display("decoded: %0d frames %s", decoded[k],
+               k == 0 ? "before the first apply" : $sformatf("after the apply at frame %0d",
+                                                            apply_frames[k-1]));
+      if (decoded[k] < DECODED_MIN) begin
+        fail($sformatf("only %0d frames decoded in stretch %0d, at least %0d are needed", decoded[k],
+                       k, DECODED_MIN));
+      end
+    end
+  endfunction
+
+  // The sticky source shows an alarm at any boundary, the unsynchronized ones
+  // included, which the model does not check
+  task automatic check_no_id_alarm();
+    logic [31:0] raw;
+    apb_read(ADDR_IRQ_RAW, raw);
+    if (raw[5]) fail("ID_ALARM was raised");
+    if (cfec_dpi_irq() & 32'h20) fail("the model raised ID_ALARM");
+  endtask
+
   // TARGETS
   task automatic report_targets();
     real engine_share;
@@ -634,6 +724,7 @@ module cfec_top_tb;
       fail($sformatf("%0d beats were never compared", scoreboard.queue.size()));
     end
     errors += scoreboard.errors;
+    if (expect_decoded) check_decoded();
     if (scoreboard.frames_done == 0) fail("no frame came out");
     if (cfec_dpi_case("expect_flagged") == 1 && scoreboard.flagged_beats == 0) begin
       fail("the case expects flagged beats and none came out");
@@ -710,6 +801,10 @@ module cfec_top_tb;
     timed_reset_done  = 1'b0;
     if (!$value$plusargs("gap_apply=%d", gap_apply)) gap_apply = -1;
     if (!$value$plusargs("reset_after_resync=%d", reset_after_resync)) reset_after_resync = -1000;
+    expect_decoded     = $test$plusargs("expect_decoded");
+    expect_no_id_alarm = $test$plusargs("expect_no_id_alarm");
+    reads_logged       = 0;
+    substituted_logged = 0;
     counters_read     = 1'b0;
     tready_low_clock  = -1;
     tready_low_clocks = 0;
@@ -782,6 +877,7 @@ module cfec_top_tb;
       check_interrupts();
       read_counters();
     end
+    if (expect_no_id_alarm) check_no_id_alarm();
     cfec_dpi_hold(0);
     finish_run();
   end
