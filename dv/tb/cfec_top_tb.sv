@@ -667,7 +667,7 @@ module cfec_top_tb;
     logic [31:0] raw;
     apb_read(ADDR_IRQ_RAW, raw);
     if (raw[5]) fail("ID_ALARM was raised");
-    if (cfec_dpi_irq() & 32'h20) fail("the model raised ID_ALARM");
+    if ((cfec_dpi_irq() & 32'h20) != 0) fail("the model raised ID_ALARM");
   endtask
 
   // TARGETS
