@@ -513,6 +513,115 @@ specification calls a lane whose spread exceeds the limit an overflow, and
 also serves every lane whose lead is 1 to ``READ_MARGIN`` plus the limit, so
 the test follows the second rule until the specification settles it.
 
+Threshold sweep
+---------------
+
+``make sweep`` runs the C decoder model on its own at N = 128, over QPSK and
+AWGN with the ideal noise variance, and writes ``build/sweep/sweep_report.txt``.
+It measures target 2 and sets ``COMMIT_BUDGET``. Each configuration is a
+commit budget (P = 2, 4, 8, 16 or unlimited) with or without reliability marks,
+on quantized 8-bit samples or in double precision. The double-precision model
+runs the same schedule and drop rules and marks a bit reliable when its LLR is
+at least 16. The budget is the smallest power of two whose threshold is within
+0.05 dB of the unlimited schedule.
+
+The threshold is the Es/N0 at which the output BER over payload bits first
+falls below 1e-5, interpolated in log BER between the two points that bracket
+it. A coarse grid (5.5 to 12 dB in 0.25 dB steps, 600 blocks a point) finds the
+bracket, and a fine grid of 0.05 dB steps over 0.6 dB around it gives the
+threshold from 3,000 blocks a point. The first 8 blocks of a point are not
+counted. A fine point is seeded by its Es/N0 alone, so every configuration
+decodes the same payload and noise there.
+
+Output errors are not independent. Near the threshold a failed window leaves
+about two wrong bits in each of one or two consecutive blocks, and a count of
+bit errors would overstate the precision. We estimate the standard error of
+every threshold, and of every difference between two, with a jackknife over 20
+batches of consecutive blocks. A batch is left out at every point at once,
+which keeps the pairing between configurations. The report gives the bit
+errors, wrong blocks and bursts of consecutive wrong blocks of every point.
+
+Budget run
+^^^^^^^^^^
+
+The default run leaves a standard error of about 0.008 dB on the difference
+between P = 8 and unlimited with marks, and 0.010 dB without, which is too
+coarse for a difference near the 0.05 dB limit. We decide the budget with runs
+on a fixed grid of 7.55 to 7.75 dB at 12,000 blocks a point, one for each
+independent seed set (``-s``):
+
+.. code-block:: sh
+
+   make sweep SWEEP_THREADS=1 SWEEP_REPORT=build/sweep/set1.txt \
+       SWEEP_ARGS="-f 12000 -g 7.55,7.75 -k 0,1,4,7,8 -s 1"
+
+``-g`` replaces the coarse grid by a fixed fine grid, and ``-k`` takes the
+configurations by the index printed in the report. Seed sets 1 to 4 ran in
+this form, at about 570 to 690 s of processor time each. Sets 5 and 6 ran the
+two configurations without marks alone (``-g 7.60,7.75 -k 7,8``), at about
+230 s each.
+
+Each figure below is the mean over the seed sets. Its standard error combines
+the jackknife errors of the sets, and the spread between the sets agrees with
+it or is smaller. The bit errors are those of the two points that bracket the
+threshold of the pooled counts, summed over the sets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 14 10 22
+
+   * - Figure
+     - Mean (dB)
+     - Standard error (dB)
+     - Seed sets
+     - Bit errors at the bracket
+   * - threshold, quantized, P = 8
+     - 7.6502
+     - 0.0016
+     - 4
+     - 6,837 and 3,163
+   * - threshold, double precision, P = 8
+     - 7.6479
+     - 0.0015
+     - 4
+     - 14,879 and 6,595
+   * - threshold, quantized, unlimited
+     - 7.6082
+     - 0.0014
+     - 4
+     - 7,985 and 3,086
+   * - threshold, quantized, P = 8, no marks
+     - 7.6914
+     - 0.0013
+     - 6
+     - 19,705 and 8,714
+   * - threshold, quantized, unlimited, no marks
+     - 7.6475
+     - 0.0015
+     - 6
+     - 24,051 and 9,774
+   * - P = 8 minus unlimited, with marks
+     - 0.0420
+     - 0.0019
+     - 4
+     -
+   * - P = 8 minus unlimited, no marks
+     - 0.0428
+     - 0.0019
+     - 6
+     -
+   * - target 2, quantized minus double precision at P = 8
+     - 0.0022
+     - 0.0014
+     - 4
+     -
+
+Every point ran 11,992 counted blocks in each set. The 0.05 dB limit lies 4.3
+standard errors above the P = 8 difference with marks and 3.8 without, so the
+rule picks P = 8 in both cases, which is the RTL's value. The quantized decoder
+at P = 8 loses 0.002 dB against double precision, far inside target 2.
+Halving a standard error takes four times the blocks.
+
 Results
 -------
 

@@ -517,7 +517,7 @@ int main(int argc, char **argv) {
 
   for (int c = 0; c < config_count; c++) {
     if (!selected[c]) continue;
-    fprintf(report, "%s\n", configs[c].name);
+    fprintf(report, "[%d] %s\n", c, configs[c].name);
     fprintf(report, "  Es/N0 dB   raw BER    out BER   bit errors  wrong blocks  bursts  flagged"
                     "  unflagged wrong\n");
     for (int i = 0; i < coarse_count[c] + fine_count[c]; i++) {
