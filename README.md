@@ -155,14 +155,21 @@ measured it. Only the full size (N = 128) carries the product's figures.
 | Latency, N = 128, 16QAM, three cores, maximum skew | at most 200 clocks | 195 clocks | `make test` (`top_qam16_three_core_skew_limit_n128`) |
 | Latency, N = 128, every block through a software resynchronization, the blocks held in the window included | at most 200 clocks | 157 clocks | `make test` (`top_qpsk_resync_n128`) |
 | Latency, N = 128, every block through automatic resynchronizations (a slip near the threshold, three cores, `rst_n` around the decision) | at most 200 clocks | 157 clocks with four cores, 195 with three | `make test` (`top_qpsk_slip_resync_noisy_n128`, `top_qpsk_three_core_resync_n128`, `top_qpsk_resync_reset_after_n128`, `top_qpsk_resync_reset_before_n128`) |
-| Quantized decoder loss against double precision, same schedule, output BER 1e-5 | at most 0.25 dB | 0.010 dB (7.658 against 7.648 dB Es/N0, at P = 8) | `make sweep` |
+| Quantized decoder loss against double precision, same schedule, output BER 1e-5 | at most 0.25 dB | 0.002 dB, standard error 0.0014 dB (7.650 against 7.648 dB Es/N0, at P = 8, four seed sets of 12,000 blocks a point) | `make sweep` with the budget run's arguments (Threshold sweep in the test plan) |
 | Engine-cycles active at 1 dB above threshold (8.7 dB) | at most 25% | 11.6% | `make test` (`top_qpsk_target3_n128`) |
 | Flip writes per bit position at 8.7 dB | at most 5% | 0.33% | `make test` (`top_qpsk_target3_n128`) |
-| Commit budget P, smallest power of two within 0.05 dB of unlimited | rule of the architecture | 16 by the rule with reliability marks (P = 8 is 0.056 dB above unlimited), 8 without marks (0.040 dB); the RTL keeps 8 (Known issues) | `make sweep` |
+| Commit budget P, smallest power of two within 0.05 dB of unlimited | rule of the architecture | 8, as in the RTL: P = 8 is 0.042 dB above unlimited with reliability marks and 0.043 dB without, each with a standard error of 0.002 dB (four and six seed sets of 12,000 blocks a point) | `make sweep` with the budget run's arguments (Threshold sweep in the test plan) |
 
-The sweep runs the C model (QPSK over AWGN, 3,000 blocks a point near the
-threshold, fixed seeds) and writes `build/sweep/sweep_report.txt`. It uses the
-ideal noise variance and does not run the tracker.
+The sweep runs the C model (QPSK over AWGN, fixed seeds) and writes
+`build/sweep/sweep_report.txt`. It uses the ideal noise variance and does not
+run the tracker. Its default run (3,000 blocks a point near the threshold)
+leaves a standard error of about 0.008 dB on the difference between two
+budgets, so the budget and target 2 come from the budget run of Threshold
+sweep in the test plan: six independent seed sets of 12,000 blocks a point on
+a fixed grid from 7.55 to 7.75 dB, taken on two cores of this machine in about
+90 minutes. The earlier default-run reading of 0.056 dB for P = 8 with marks
+was within that run's error. The default run has not been repeated since the
+sweep's seeding changed.
 
 Target 1 is checked on every block at full size, the blocks held in the
 window through a resynchronization included (Latency and Flush in the
@@ -540,7 +547,6 @@ The blocks not yet in the table stand as follows:
 | Full-size decoder smoke case outside CI | `decoder_smoke_errors_n128` runs from `make test-full`, because it needs a full-size decoder model of its own. The five `decoder_*_n128` cases in CI check the same decoder bit for bit. |
 | Threshold lag on a factor step | the factor strobed with a group sets the thresholds of the next group (Channel-quality tracker), so a step in the enhancement factor is quantized one group late, and two groups late after a group shorter than 8 valid clocks. At σ² = 1,024 a doubling of the factor marks wrong bits reliable at about 3e-5 for that group. Groups shorter than 16 valid clocks also bias E low, and repeated groups of fewer than 8 valid clocks never leave the reset set. Design review row R16. |
 | Reliability marks at LLR 16 | `make sweep` puts the double-precision threshold with marks at LLR 12 about 0.04 dB lower (7.608 against 7.648 dB). The mark level follows the quantizer thresholds 4, 8 and 16, chosen so that a wrong bit is almost never marked. |
-| Commit budget against the sweep rule | with the two-stage budget, `make sweep` puts P = 8 at 0.056 dB above the unlimited schedule with reliability marks and 0.040 dB without, so the architecture's rule (the smallest power of two within 0.05 dB) picks 16 where the marks are used. The RTL keeps COMMIT_BUDGET = 8, because 16 doubles the flip ports of the arbiter, the crossbar and the window slots. P = 16 is within 0.001 dB of unlimited. Target 2 holds at P = 8 (0.010 dB). |
 | Equal erased frames in the scoreboard | after an output truncation the scoreboard pairs the design's frames with the model's by whole frames in stream order. Inside a run of identical erased frames a lost or duplicated frame cannot be seen in the data, and only the comparison of `OUT_TRUNCATIONS` and `OUT_DROPPED_BEATS` at the end of a case catches it. After `rst_n` the first frame whose first beat matches is still taken. |
 | Data-clock write clock at frame offset 0 | Deskew and lane reorder says a lane writes a data clock in the valid clock of the word after the one that holds its first symbol, which at frame offset 0 is one clock after the data clock's own word. With that rule in the model, the six apply-boundary cases at N = 32 (`top_qpsk_mode_change_offset_n32`, `top_qpsk_mode_change_gaps_n32`, `top_mix1_n32`, `top_mix2_n32`, `top_mix3_n32`, `top_mix6_n32`) agree with the design bit for bit, but `top_qpsk_swap_slip_n128` and `top_qpsk_three_core_resync_n128` differ from it in a few bits of flagged frames. The model therefore keeps its earlier rule (the clock of the word that holds the data clock's last symbol, which differs only at offset 0), those two full-size cases pass, and the six cases are known issues again. Whether the design writes such a data clock differently at the two sizes, or the model misplaces something else at full size, has not been found. In the six cases every differing beat is one where the model's own beat also differs from the transmitted payload, and no `tuser` flag differs. |
 | `presetn` in the clocks after an apply loads | with `presetn` falling 4 clocks after the load of an apply to three cores (`top_qpsk_presetn_at_load_n32`), beats 7 to 25 of the frame read at the load differ from the model by 1 to 18 bits, the design sends five frames between that frame and the synchronization gap where the model sends four, and `RESYNCS` counts 2 against the model's 1. The model follows Resets and Configuration and apply in the specification (`presetn` acts like a load of the reset values in its first low clock). Whether the design or the model is wrong has not been shown. `presetn` one clock before the load, during a pending apply and after the load passes. |
