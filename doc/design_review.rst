@@ -7,7 +7,7 @@ reported faults they could show. A second reading of the plan added the cases
 from R10 on. R17 to R21 come from one reviewer who had no part in the closure
 changes (the registered zero test, the two-stage budget and the window flush)
 and read them against the requirements, the plan and the specification. R22 to
-R27 are rules that the specification had left open, found by failing cases and
+R28 are rules that the specification had left open, found by failing cases and
 by reading, and decided as a user of the block would expect. Each row gives the failing case, its severity, the fix in the
 plan or the specification, and the test or run that covers it. The last column
 gives the result of the latest run of ``make lint elab test`` on the design,
@@ -257,7 +257,7 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        set, and a change of modulation or core count made by it sends the
        aligners to hunt.
      - ``top_qpsk_presetn_at_load_n32``, ``top_qpsk_presetn_after_load_n32``, ``top_qpsk_presetn_in_apply_n32``
-     - the model follows the rule; ``top_qpsk_presetn_at_load_n32`` still differs from the design (known issue), the other two pass
+     - passes (``top_qpsk_presetn_at_load_n32`` after R28)
    * - R24
      - A core-count apply before synchronization. A boundary of the
        unsynchronized read-side timer within the 8 clocks before the aligners
@@ -294,4 +294,17 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        Within the limit the read side resynchronizes, and beyond it the late
        lanes are in overflow.
      - ``top_qpsk_slip_repeat_n32``, ``top_qpsk_skew_overflow_n32``, ``deskew_n32``
+     - passes
+   * - R28
+     - An apply that stops a core, followed within a few clocks by
+       ``presetn``, which enables it again. The stop is shorter than the
+       aligner's drain, so the aligner is never held in reset and stays
+       locked across the samples it lost. Its lane writes data clocks spliced
+       from both sides of the stop and is served as a good lane.
+     - serious
+     - A stopped core leaves lock once the samples taken before the stop have
+       left, however short the stop, with no ``LOCK_LOST``, so a core that is
+       enabled again always starts in hunt. The read side takes the reset
+       values at its first boundary after the first low clock of ``presetn``.
+     - ``top_qpsk_presetn_at_load_n32``
      - passes

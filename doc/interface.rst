@@ -914,8 +914,13 @@ deskew write side are clock-gated and it takes no part in core-ID checks.
 It leaves the core-ID checks in the clock after the load, but the samples it
 took before the load still pass through its aligner and are written, because
 they keep the settings they entered with. Once those samples have left, the
-aligner of a stopped core is held in reset, so a core that is enabled again
-starts in hunt. With three enabled cores the block runs in three-core mode.
+lane leaves lock and the aligner of a stopped core is held in reset, so a core
+that is enabled again starts in hunt. This holds however short the stop, also
+when the core is enabled again before those samples have left (an apply
+followed closely by ``presetn``, for example), because the samples of the
+stopped clocks are lost. A lane that leaves lock because its core was stopped
+raises no ``LOCK_LOST``. With three enabled cores the block runs in three-core
+mode.
 
 Registers
 ---------
@@ -1081,8 +1086,16 @@ changes like a load in the first clock that ``presetn`` is low:
   between an apply's load and ``presetn`` keep the loaded set;
 - when the modulation or core count of the words changes, the aligners go back
   to hunt at the first word under the reset values, as after an apply;
-- the read side is not reset, and it times and decides the frames from its next
-  boundary with the reset values.
+- a core that the loaded set stopped and the reset values enable again starts
+  in hunt (see Configuration and apply);
+- the read side is not reset, and it times and decides the frames with the
+  reset values from its first boundary after the first low clock, without the
+  front-end delay of an apply.
+
+When ``presetn`` falls a few clocks after an apply loads, and both the load
+and the reset values change the modulation or core count of the words, an
+aligner whose core stays enabled therefore hunts twice, once at the first word
+under the loaded set and once at the first word under the reset values.
 
 ``rst_n`` low resets the datapath from the combiners to the deframer and keeps
 the registers, including the counters. While it is low the sample inputs are

@@ -301,12 +301,27 @@ module cfec_regs
   logic [IRQ_SOURCES-1:0] irq_status;
   logic [      CORES-1:0] id_alarm_before;
 
+  // A lane reports its loss of lock 8 clocks after the samples that caused it
+  // entered, so the loss is masked with the enables those samples entered
+  // with. A core stopped for fewer clocks than that then raises nothing.
+  localparam int LOSS_DEPTH = COMBINER_DEPTH + ALIGNER_DEPTH + 1;
+
+  logic [LOSS_DEPTH-1:0][CORES-1:0] loss_enable;
+
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      loss_enable <= {LOSS_DEPTH{CONFIG_RESET.mode.core_enable}};
+    end else begin
+      loss_enable <= {loss_enable[LOSS_DEPTH-2:0], active.mode.core_enable};
+    end
+  end
+
   always_comb begin
     irq_event = '0;
     irq_event[IRQ_UNCORRECTABLE] = status.block_uncorrectable;
     irq_event[IRQ_SKEW_OVERFLOW] = status.skew_overflow;
     irq_event[IRQ_OUT_TRUNCATED] = status.truncation;
-    irq_event[IRQ_LOCK_LOST] = |(status.lock_lost & active.mode.core_enable);
+    irq_event[IRQ_LOCK_LOST] = |(status.lock_lost & loss_enable[LOSS_DEPTH-1]);
     irq_event[IRQ_CORE_FAULT] = |status.fault_entered;
     irq_event[IRQ_ID_ALARM] = |(status.id_alarm & ~id_alarm_before);
     irq_event[IRQ_RESYNC] = status.resync;

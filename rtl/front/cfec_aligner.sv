@@ -121,6 +121,7 @@ module cfec_aligner
   // match is taken before the window holds words received since reset.
   logic       [       FILL_W-1:0] fill_count;
   logic                           valid_1;
+  logic                           stop_1;
   logic                           full_1;
   logic                           qam_1;
   logic                           three_1;
@@ -131,10 +132,12 @@ module cfec_aligner
   always_ff @(posedge gated_clk) begin
     if (local_reset) begin
       valid_1    <= 1'b0;
+      stop_1     <= 1'b0;
       full_1     <= 1'b0;
       fill_count <= '0;
     end else begin
       valid_1 <= soft_in.valid;
+      stop_1  <= !enable_line[COMBINER_DEPTH-1];
       full_1  <= fill_count == FILL_W'(WINDOW_CLOCKS - 1);
       if (soft_in.valid && fill_count != FILL_W'(WINDOW_CLOCKS - 1)) begin
         fill_count <= fill_count + 1'b1;
@@ -167,6 +170,7 @@ module cfec_aligner
   end
 
   logic                     valid_2;
+  logic                     stop_2;
   logic                     full_2;
   logic                     qam_2;
   logic                     three_2;
@@ -177,9 +181,11 @@ module cfec_aligner
   always_ff @(posedge gated_clk) begin
     if (local_reset) begin
       valid_2 <= 1'b0;
+      stop_2  <= 1'b0;
       full_2  <= 1'b0;
     end else begin
       valid_2 <= valid_1;
+      stop_2  <= stop_1;
       full_2  <= full_1;
     end
   end
@@ -209,6 +215,7 @@ module cfec_aligner
 
   // MATCHES
   logic                  valid_3;
+  logic                  stop_3;
   logic                  qam_3;
   logic                  three_3;
   soft_t [CORE_BITS-1:0] word_3;
@@ -217,8 +224,10 @@ module cfec_aligner
   always_ff @(posedge gated_clk) begin
     if (local_reset) begin
       valid_3 <= 1'b0;
+      stop_3  <= 1'b0;
     end else begin
       valid_3 <= valid_2;
+      stop_3  <= stop_2;
     end
   end
 
@@ -300,7 +309,13 @@ module cfec_aligner
       lost         <= 1'b0;
     end else begin
       lost <= 1'b0;
-      if (valid_3) begin
+
+      // A stop too short for the local reset still ends the lock, because
+      // the samples of its clocks are lost
+      if (stop_3) begin
+        state <= HUNT;
+        lost  <= state == LOCK;
+      end else if (valid_3) begin
         qam_before   <= qam_3;
         three_before <= three_3;
         position     <= position == last_position ? '0 : position + 1'b1;
