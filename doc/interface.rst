@@ -1089,8 +1089,8 @@ changes like a load in the first clock that ``presetn`` is low:
 - a core that the loaded set stopped and the reset values enable again starts
   in hunt (see Configuration and apply);
 - the read side is not reset, and it times and decides the frames with the
-  reset values from its first boundary after the first low clock, without the
-  front-end delay of an apply.
+  reset values from its first boundary after the first low clock, even when
+  the words it reads there entered before ``presetn``.
 
 When ``presetn`` falls a few clocks after an apply loads, and both the load
 and the reset values change the modulation or core count of the words, an
