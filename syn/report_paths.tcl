@@ -21,6 +21,8 @@ proc gate_enables {pattern} {
 set commit_registers [cells_named {u_decoder.u_arbiter/commit*}]
 set budget_registers [cells_named {u_decoder.u_arbiter/budget*}]
 set grant_registers [cells_named {u_decoder.u_arbiter/committed*}]
+set slot_flip_registers [concat [cells_named {u_decoder.u_arbiter/slot_*}] \
+  [cells_named {u_decoder.u_arbiter/commit_tile*}]]
 set paths [list \
   "commit to store zero flags" \
     [list -from $commit_registers -to [cells_named {u_decoder.u_store*zero*}]] \
@@ -34,6 +36,10 @@ set paths [list \
     [list -from $budget_registers -to [cells_named {u_decoder.u_arbiter/select_admitted*}]] \
   "arbiter select loop" \
     [list -from $grant_registers -to $grant_registers] \
+  "arbiter to window flip states" \
+    [list -from $slot_flip_registers -to [cells_named {u_decoder.u_window/g_slot*/g_row*/flips*}]] \
+  "arbiter select to slot flips" \
+    [list -from $grant_registers -to $slot_flip_registers] \
   "deframer payload shift" \
     [list -to [cells_named {u_deframer/packed_bits*}]] \
   "enh_strobe to quantizer set loads" \

@@ -22,6 +22,14 @@ module cfec_window_checker
     input row_t  [FLIP_PORTS-1:0] flip_row,
     input row_t  [FLIP_PORTS-1:0] flip_column,
 
+    input logic [SLOTS-1:0][COMMIT_BUDGET-1:0] row_flip_valid,
+    input row_t [SLOTS-1:0][COMMIT_BUDGET-1:0] row_flip_row,
+    input row_t [SLOTS-1:0][COMMIT_BUDGET-1:0] row_flip_column,
+    input logic [SLOTS-1:0][COMMIT_BUDGET-1:0] column_flip_valid,
+    input row_t [SLOTS-1:0][COMMIT_BUDGET-1:0] column_flip_row,
+    input row_t [SLOTS-1:0][COMMIT_BUDGET-1:0] column_flip_column,
+    input logic [      2:0]                    flip_tile,
+
     input logic [BANKS-1:0][ENGINE_LANES-1:0][N-1:0] rel_row_marks,
     input logic [BANKS-1:0][ENGINE_LANES-1:0][N-1:0] rel_col_marks,
 
@@ -142,6 +150,53 @@ module cfec_window_checker
   a_flip_not_filling :
   assert property (@(posedge clk) started && rst_n |-> !flip_into_fill)
   else $error("flip into the slot being filled");
+
+  // SLOT VIEW
+  // The flip planes take the registered flips merged by slot, and the checks
+  // above read the ports. In an issue slot both must hold the same flips.
+  logic slot_view_differs;
+
+  always_comb begin
+    slot_view_differs = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int index = 0; index < COMMIT_BUDGET; index++) begin
+        logic row_valid;
+        logic column_valid;
+        row_t [1:0] row_flip;
+        row_t [1:0] column_flip;
+        row_valid = 1'b0;
+        column_valid = 1'b0;
+        row_flip = '0;
+        column_flip = '0;
+        for (int bank = 0; bank < BANKS; bank++) begin
+          int row_port;
+          int column_port;
+          row_port = flip_port(bank, FLIP_ROW_PART, index);
+          column_port = flip_port(bank, FLIP_COLUMN_PART, index);
+          if (flip_valid[row_port] && flip_slot[row_port] == slot_t'(slot)) begin
+            row_valid = 1'b1;
+            row_flip  = {flip_row[row_port], flip_column[row_port]};
+          end
+          if (flip_valid[column_port] && flip_slot[column_port] == slot_t'(slot)) begin
+            column_valid = 1'b1;
+            column_flip  = {flip_row[column_port], flip_column[column_port]};
+          end
+        end
+        if (row_flip_valid[slot][index] != row_valid || column_flip_valid[slot][index] != column_valid
+            || row_valid && (row_flip != {row_flip_row[slot][index], row_flip_column[slot][index]}
+            || 3'(row_flip_row[slot][index] >> LANE_BITS) != flip_tile)
+            || column_valid && (column_flip
+            != {column_flip_row[slot][index], column_flip_column[slot][index]}
+            || 3'(column_flip_column[slot][index] >> LANE_BITS) != flip_tile)) begin
+          slot_view_differs = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_slot_view_matches_ports :
+  assert property (@(posedge clk) started && rst_n && advance |-> !slot_view_differs)
+  else $error("flips merged by slot differ from the flip ports");
 
   // LOOKUP ROLES
   logic roles_clash;
@@ -270,39 +325,46 @@ module cfec_window_checker
 endmodule
 
 bind cfec_window cfec_window_checker u_checker (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .fill_valid       (fill.valid),
-    .control_fill_slot(control.fill_slot),
-    .drain_start      (control.drain_start),
-    .drain_slot       (control.drain_slot),
-    .advance          (issue.advance),
-    .bank_read        (issue.bank_read),
-    .bank_newer       (issue.bank_newer),
-    .bank_older       (issue.bank_older),
-    .flip_valid       (flips.valid),
-    .flip_slot        (flips.slot),
-    .flip_row         (flips.row),
-    .flip_column      (flips.column),
-    .rel_row_marks    (rel.row_marks),
-    .rel_col_marks    (rel.col_marks),
-    .drain_valid      (drain.valid),
-    .drain_row_group  (drain.row_group),
-    .fill_write       (fill_write),
-    .fill_slot        (fill_slot),
-    .fill_group       (fill_group),
-    .shift            (shift),
-    .preload_active   (preload_active),
-    .preload_group    (preload_group),
-    .bank_fill        (bank_fill),
-    .bank_preload     (bank_preload),
-    .hold_write       (hold_write),
-    .hold_bank        (hold_bank),
-    .hold_write_group (hold_write_group),
-    .hold_read        (hold_read),
-    .read_slot        (read_slot),
-    .read_group       (read_group),
-    .drain_active     (drain_active),
-    .flip_read        (flip_read),
-    .flip_read_group  (flip_read_group)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .fill_valid        (fill.valid),
+    .control_fill_slot (control.fill_slot),
+    .drain_start       (control.drain_start),
+    .drain_slot        (control.drain_slot),
+    .advance           (issue.advance),
+    .bank_read         (issue.bank_read),
+    .bank_newer        (issue.bank_newer),
+    .bank_older        (issue.bank_older),
+    .flip_valid        (flips.valid),
+    .flip_slot         (flips.slot),
+    .flip_row          (flips.row),
+    .flip_column       (flips.column),
+    .row_flip_valid    (flips.row_flip_valid),
+    .row_flip_row      (flips.row_flip_row),
+    .row_flip_column   (flips.row_flip_column),
+    .column_flip_valid (flips.column_flip_valid),
+    .column_flip_row   (flips.column_flip_row),
+    .column_flip_column(flips.column_flip_column),
+    .flip_tile         (flips.tile),
+    .rel_row_marks     (rel.row_marks),
+    .rel_col_marks     (rel.col_marks),
+    .drain_valid       (drain.valid),
+    .drain_row_group   (drain.row_group),
+    .fill_write        (fill_write),
+    .fill_slot         (fill_slot),
+    .fill_group        (fill_group),
+    .shift             (shift),
+    .preload_active    (preload_active),
+    .preload_group     (preload_group),
+    .bank_fill         (bank_fill),
+    .bank_preload      (bank_preload),
+    .hold_write        (hold_write),
+    .hold_bank         (hold_bank),
+    .hold_write_group  (hold_write_group),
+    .hold_read         (hold_read),
+    .read_slot         (read_slot),
+    .read_group        (read_group),
+    .drain_active      (drain_active),
+    .flip_read         (flip_read),
+    .flip_read_group   (flip_read_group)
 );

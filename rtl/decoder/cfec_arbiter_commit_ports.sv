@@ -6,7 +6,8 @@ module cfec_arbiter_commit_ports
     parameter  int PART    = FLIP_ROW_PART,
     localparam int COUNT_W = $clog2(COMMIT_BUDGET + 1)
 ) (
-    input logic [ENGINE_LANES-1:0] applying,
+    input logic [ENGINE_LANES-1:0] admitted,  // lanes that hold ports
+    input logic [ENGINE_LANES-1:0] applying,  // lanes whose flips land, all admitted
     input logic [ENGINE_LANES-1:0][1:0] flip_valid,
     input logic [ENGINE_LANES-1:0][1:0] flip_row_part,
     input row_t [ENGINE_LANES-1:0][1:0] flip_offset,
@@ -26,8 +27,10 @@ module cfec_arbiter_commit_ports
 
   // FLIP DECODE
   // Flip j of a lane takes the port after the ports of the lanes below and of
-  // its own earlier flips in this part.
+  // its own earlier flips in this part. Ports follow the admitted lanes, so
+  // only the valid bits wait for the lanes that apply.
   logic  [FLIPS-1:0][COMMIT_BUDGET-1:0] port_hot;
+  logic  [FLIPS-1:0]                    flip_applying;
   row_t  [FLIPS-1:0]                    flip_row;
   row_t  [FLIPS-1:0]                    flip_column;
   row_t  [FLIPS-1:0]                    flip_entry;
@@ -43,7 +46,7 @@ module cfec_arbiter_commit_ports
     assign entry_syndrome = POSITION_SYNDROMES[TABLE_BASE+int'(entry)];
 
     for (genvar index = 0; index < 2; index++) begin : g_part
-      assign in_part[index] = applying[lane] && flip_valid[lane][index]
+      assign in_part[index] = admitted[lane] && flip_valid[lane][index]
           && flip_row_part[lane][index] == ROW_PART;
     end
 
@@ -57,6 +60,7 @@ module cfec_arbiter_commit_ports
             && (index == 0 ? first_port[lane] : second_port) == COUNT_W'(port);
       end
 
+      assign flip_applying[FLIP] = applying[lane];
       assign flip_row[FLIP] = ROW_PART ? entry : flip_offset[lane][index];
       assign flip_column[FLIP] = ROW_PART ? flip_offset[lane][index] : entry;
       assign flip_entry[FLIP] = flip_offset[lane][index];
@@ -73,7 +77,7 @@ module cfec_arbiter_commit_ports
       assign hot[flip] = port_hot[flip][port];
     end
 
-    assign port_valid[port]  = |hot;
+    assign port_valid[port]  = |(hot & flip_applying);
     // W(b) of bank 0 has no pair below it in the window
     assign cross_valid[port] = (ROW_PART || BANK != 0) && port_valid[port];
 

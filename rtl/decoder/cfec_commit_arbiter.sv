@@ -257,6 +257,27 @@ module cfec_commit_arbiter
     end
   end
 
+  // Lanes of each bank whose entries the updates of the source lanes hit
+  function automatic lane_mask_t stale_lanes(
+      input lane_mask_t row_sources, input lane_mask_t column_sources,
+      input flat_matrix_t [BANKS-1:0] row_hits, input flat_matrix_t [BANKS-1:0] column_hits);
+    lane_mask_t stale;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      bank_matrix_t row_lanes;
+      bank_matrix_t column_lanes;
+      row_lanes = row_hits[bank];
+      column_lanes = column_hits[bank];
+      for (int lane = 0; lane < ENGINE_LANES; lane++) begin
+        stale[bank][lane] = 1'b0;
+        for (int source = 0; source < ENGINE_LANES; source++) begin
+          stale[bank][lane] |= row_sources[bank][source] && row_lanes[source][lane]
+              || column_sources[bank][source] && column_lanes[source][lane];
+        end
+      end
+    end
+    return stale;
+  endfunction
+
   // CHECK STAGE
   // Updates that landed up to the end of slot t+8 come from the touched flags.
   // The select stage holds the read of slot t-2, whose commit lands at the end
@@ -366,21 +387,9 @@ module cfec_commit_arbiter
       .column_stale  (far_column_sources)
   );
 
-  always_comb begin
-    for (int bank = 0; bank < BANKS; bank++) begin
-      bank_matrix_t row_hits;
-      bank_matrix_t column_hits;
-      row_hits = budget_far_row_hits[bank];
-      column_hits = budget_far_column_hits[bank];
-      for (int lane = 0; lane < ENGINE_LANES; lane++) begin
-        far_stale[bank][lane] = 1'b0;
-        for (int source = 0; source < ENGINE_LANES; source++) begin
-          far_stale[bank][lane] |= far_row_sources[bank][source] && row_hits[source][lane]
-              || far_column_sources[bank][source] && column_hits[source][lane];
-        end
-      end
-    end
-  end
+  assign far_stale = stale_lanes(
+      far_row_sources, far_column_sources, budget_far_row_hits, budget_far_column_hits
+  );
 
   // The read of slot t-1 is in the select stage, and its commit lands at the
   // end of slot t+10
@@ -439,6 +448,7 @@ module cfec_commit_arbiter
   // SELECT STAGE
   lane_mask_t near_row_sources;
   lane_mask_t near_column_sources;
+  lane_mask_t near_stale;
   lane_mask_t late_stale;
   lane_mask_t left;  // after rules 1 to 3
   lane_mask_t granted;  // after rule 4
@@ -453,23 +463,10 @@ module cfec_commit_arbiter
       .column_stale  (near_column_sources)
   );
 
-  always_comb begin
-    for (int bank = 0; bank < BANKS; bank++) begin
-      bank_matrix_t row_hits;
-      bank_matrix_t column_hits;
-      row_hits = select_row_hits[bank];
-      column_hits = select_column_hits[bank];
-      for (int lane = 0; lane < ENGINE_LANES; lane++) begin
-        logic near_stale;
-        near_stale = 1'b0;
-        for (int source = 0; source < ENGINE_LANES; source++) begin
-          near_stale |= near_row_sources[bank][source] && row_hits[source][lane]
-              || near_column_sources[bank][source] && column_hits[source][lane];
-        end
-        late_stale[bank][lane] = select_far_stale[bank][lane] || near_stale;
-      end
-    end
-  end
+  assign near_stale = stale_lanes(
+      near_row_sources, near_column_sources, select_row_hits, select_column_hits
+  );
+  assign late_stale = select_far_stale | near_stale;
 
   assign left = select_admitted & ~late_stale;
 
@@ -490,41 +487,16 @@ module cfec_commit_arbiter
     end
   end
 
-  // COMMIT REGISTER
-  // The commit of slot t+11 is applied in the clock of the next issue slot,
-  // never in an idle clock, so that the touched flags and zero flags count
-  // slots alone. Store reads and touched lookups in that clock include it.
-  store_t commit_base;
-  logic [2:0] commit_tile;
-  decode_array_t commit_decodes;
-  budget_t [BANKS-1:0][ENGINE_LANES-1:0] commit_budget_before;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      committed <= '0;
-    end else if (issue.advance) begin
-      committed <= granted;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue.advance) begin
-      commit_base <= select_context.base;
-      commit_tile <= select_context.tile;
-      commit_decodes <= selecting;
-      commit_budget_before <= select_budget_before;
-    end
-  end
-
   // COMMIT PORTS
-  // The ports are decoded from the commit register alone, and the issue slot
-  // gates only their valid bits, so that the advance input stays off the
-  // port decode and the flip count.
-  logic [FLIP_PORTS-1:0] pending_flips;
-  logic [FLIP_PORTS-1:0] pending_crosses;
-
-  assign flips.valid = issue.advance ? pending_flips : '0;
-  assign commit.cross_valid = issue.advance ? pending_crosses : '0;
+  // Flips and crossing updates are decoded to ports in the select stage and
+  // registered, merged by window slot as well for the flip planes. Ports follow
+  // the admitted lanes, so only the valid bits wait for the same-slot rule.
+  logic  [FLIP_PORTS-1:0] port_valid;
+  row_t  [FLIP_PORTS-1:0] port_row;
+  row_t  [FLIP_PORTS-1:0] port_column;
+  logic  [FLIP_PORTS-1:0] cross_valid;
+  row_t  [FLIP_PORTS-1:0] cross_entry;
+  synd_t [FLIP_PORTS-1:0] cross_syndrome;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_port_bank
     logic [ENGINE_LANES-1:0][1:0] flip_valid;
@@ -533,9 +505,9 @@ module cfec_commit_arbiter
 
     for (genvar lane = 0; lane < ENGINE_LANES; lane++) begin : g_lane
       for (genvar index = 0; index < 2; index++) begin : g_flip
-        assign flip_valid[lane][index] = commit_decodes[bank][lane].flip[index].valid;
-        assign flip_row_part[lane][index] = commit_decodes[bank][lane].flip[index].row_part;
-        assign flip_offset[lane][index] = commit_decodes[bank][lane].flip[index].offset;
+        assign flip_valid[lane][index] = selecting[bank][lane].flip[index].valid;
+        assign flip_row_part[lane][index] = selecting[bank][lane].flip[index].row_part;
+        assign flip_offset[lane][index] = selecting[bank][lane].flip[index].offset;
       end
     end
 
@@ -544,31 +516,160 @@ module cfec_commit_arbiter
       localparam logic ROW_PART = part == FLIP_ROW_PART;
 
       count_t [ENGINE_LANES-1:0] first_port;
-      store_t cross_store;
-      slot_t flip_slot;
 
       for (genvar lane = 0; lane < ENGINE_LANES; lane++) begin : g_first_port
-        assign first_port[lane] = ROW_PART ? commit_budget_before[bank][lane].row
-            : commit_budget_before[bank][lane].column;
+        assign first_port[lane] = ROW_PART ? select_budget_before[bank][lane].row
+            : select_budget_before[bank][lane].column;
       end
 
       cfec_arbiter_commit_ports #(
           .BANK(bank),
           .PART(part)
       ) u_ports (
-          .applying      (committed[bank]),
+          .admitted      (select_admitted[bank]),
+          .applying      (granted[bank]),
           .flip_valid    (flip_valid),
           .flip_row_part (flip_row_part),
           .flip_offset   (flip_offset),
           .first_port    (first_port),
-          .tile          (commit_tile),
-          .port_valid    (pending_flips[FIRST+:COMMIT_BUDGET]),
-          .port_row      (flips.row[FIRST+:COMMIT_BUDGET]),
-          .port_column   (flips.column[FIRST+:COMMIT_BUDGET]),
-          .cross_valid   (pending_crosses[FIRST+:COMMIT_BUDGET]),
-          .cross_entry   (commit.cross_entry[FIRST+:COMMIT_BUDGET]),
-          .cross_syndrome(commit.cross_syndrome[FIRST+:COMMIT_BUDGET])
+          .tile          (select_context.tile),
+          .port_valid    (port_valid[FIRST+:COMMIT_BUDGET]),
+          .port_row      (port_row[FIRST+:COMMIT_BUDGET]),
+          .port_column   (port_column[FIRST+:COMMIT_BUDGET]),
+          .cross_valid   (cross_valid[FIRST+:COMMIT_BUDGET]),
+          .cross_entry   (cross_entry[FIRST+:COMMIT_BUDGET]),
+          .cross_syndrome(cross_syndrome[FIRST+:COMMIT_BUDGET])
       );
+    end
+  end
+
+  // FLIPS BY SLOT
+  // A window slot is the newer block of at most one bank and the older block
+  // of at most one bank, so each of its flip inputs takes one port of one bank.
+  logic [SLOTS-1:0][BANKS-1:0] newer_banks;
+  logic [SLOTS-1:0][BANKS-1:0] older_banks;
+  logic [SLOTS-1:0][COMMIT_BUDGET-1:0] row_flip_valid;
+  row_t [SLOTS-1:0][COMMIT_BUDGET-1:0] row_flip_row;
+  row_t [SLOTS-1:0][COMMIT_BUDGET-1:0] row_flip_column;
+  logic [SLOTS-1:0][COMMIT_BUDGET-1:0] column_flip_valid;
+  row_t [SLOTS-1:0][COMMIT_BUDGET-1:0] column_flip_row;
+  row_t [SLOTS-1:0][COMMIT_BUDGET-1:0] column_flip_column;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        newer_banks[slot][bank] = slot_t'(int'(select_context.base) + bank) == slot_t'(slot);
+        older_banks[slot][bank] =
+            slot_t'(int'(select_context.base) + bank + SLOTS - 1) == slot_t'(slot);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int index = 0; index < COMMIT_BUDGET; index++) begin
+        row_flip_valid[slot][index] = 1'b0;
+        row_flip_row[slot][index] = '0;
+        row_flip_column[slot][index] = '0;
+        column_flip_valid[slot][index] = 1'b0;
+        column_flip_row[slot][index] = '0;
+        column_flip_column[slot][index] = '0;
+        for (int bank = 0; bank < BANKS; bank++) begin
+          int row_port;
+          int column_port;
+          row_port = flip_port(bank, FLIP_ROW_PART, index);
+          column_port = flip_port(bank, FLIP_COLUMN_PART, index);
+          if (newer_banks[slot][bank]) begin
+            row_flip_valid[slot][index] |= port_valid[row_port];
+            row_flip_row[slot][index] |= port_row[row_port];
+            row_flip_column[slot][index] |= port_column[row_port];
+          end
+          if (older_banks[slot][bank]) begin
+            column_flip_valid[slot][index] |= port_valid[column_port];
+            column_flip_row[slot][index] |= port_row[column_port];
+            column_flip_column[slot][index] |= port_column[column_port];
+          end
+        end
+      end
+    end
+  end
+
+  // COMMIT REGISTER
+  // The commit of slot t+11 is applied in the clock of the next issue slot,
+  // never in an idle clock, so that the touched flags and zero flags count
+  // slots alone. Store reads and touched lookups in that clock include it.
+  store_t commit_base;
+  logic [2:0] commit_tile;
+  decode_array_t commit_decodes;
+  logic [FLIP_PORTS-1:0] pending_flips;
+  logic [FLIP_PORTS-1:0] pending_crosses;
+  row_t [FLIP_PORTS-1:0] pending_rows;
+  row_t [FLIP_PORTS-1:0] pending_columns;
+  row_t [FLIP_PORTS-1:0] pending_entries;
+  synd_t [FLIP_PORTS-1:0] pending_syndromes;
+  logic [SLOTS-1:0][COMMIT_BUDGET-1:0] slot_row_valid;
+  row_t [SLOTS-1:0][COMMIT_BUDGET-1:0] slot_row_rows;
+  row_t [SLOTS-1:0][COMMIT_BUDGET-1:0] slot_row_columns;
+  logic [SLOTS-1:0][COMMIT_BUDGET-1:0] slot_column_valid;
+  row_t [SLOTS-1:0][COMMIT_BUDGET-1:0] slot_column_rows;
+  row_t [SLOTS-1:0][COMMIT_BUDGET-1:0] slot_column_columns;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      committed <= '0;
+      pending_flips <= '0;
+      pending_crosses <= '0;
+      slot_row_valid <= '0;
+      slot_column_valid <= '0;
+    end else if (issue.advance) begin
+      committed <= granted;
+      pending_flips <= port_valid;
+      pending_crosses <= cross_valid;
+      slot_row_valid <= row_flip_valid;
+      slot_column_valid <= column_flip_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue.advance) begin
+      commit_base <= select_context.base;
+      commit_tile <= select_context.tile;
+      commit_decodes <= selecting;
+      pending_rows <= port_row;
+      pending_columns <= port_column;
+      pending_entries <= cross_entry;
+      pending_syndromes <= cross_syndrome;
+      slot_row_rows <= row_flip_row;
+      slot_row_columns <= row_flip_column;
+      slot_column_rows <= column_flip_row;
+      slot_column_columns <= column_flip_column;
+    end
+  end
+
+  // ISSUED PORTS
+  // The issue slot gates only the valid bits, so that the advance input stays
+  // off the port decode and the flip count. The window gates its own copy.
+  assign flips.valid = issue.advance ? pending_flips : '0;
+  assign flips.row = pending_rows;
+  assign flips.column = pending_columns;
+  assign flips.row_flip_valid = slot_row_valid;
+  assign flips.row_flip_row = slot_row_rows;
+  assign flips.row_flip_column = slot_row_columns;
+  assign flips.column_flip_valid = slot_column_valid;
+  assign flips.column_flip_row = slot_column_rows;
+  assign flips.column_flip_column = slot_column_columns;
+  assign flips.tile = commit_tile;
+  assign commit.cross_valid = issue.advance ? pending_crosses : '0;
+  assign commit.cross_entry = pending_entries;
+  assign commit.cross_syndrome = pending_syndromes;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_store_bank
+    for (genvar part = 0; part < PARTS; part++) begin : g_part
+      localparam int FIRST = flip_port(bank, part, 0);
+      localparam logic ROW_PART = part == FLIP_ROW_PART;
+
+      store_t cross_store;
+      slot_t  flip_slot;
 
       assign cross_store = ROW_PART ? store_t'(int'(commit_base) + bank + 1)
           : store_t'(int'(commit_base) + bank + STORES - 1);

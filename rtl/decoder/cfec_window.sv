@@ -291,16 +291,15 @@ module cfec_window
   end
 
   // SLOTS
-  logic [SLOTS-1:0][COMMIT_BUDGET-1:0] row_flip_valid;
-  row_t [SLOTS-1:0][COMMIT_BUDGET-1:0] row_flip_row;
-  row_t [SLOTS-1:0][COMMIT_BUDGET-1:0] row_flip_column;
-  logic [SLOTS-1:0][COMMIT_BUDGET-1:0] column_flip_valid;
-  row_t [SLOTS-1:0][COMMIT_BUDGET-1:0] column_flip_row;
-  row_t [SLOTS-1:0][COMMIT_BUDGET-1:0] column_flip_column;
+  // Flips come from the arbiter's registers and land at the end of an issue
+  // slot, so the issue slot is the only late term of a flip-state update.
+  logic flip_apply;
   logic [SLOTS-1:0][ENGINE_LANES-1:0][N-1:0] slot_row_marks;
   logic [SLOTS-1:0][ENGINE_LANES-1:0][N-1:0] slot_column_marks;
   logic [SLOTS-1:0][ROWS_PER_WRITE-1:0][N-1:0] slot_drain_flips;
   logic [SLOTS-1:0] fill_slots;
+
+  assign flip_apply = issue.advance && rst_n;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     assign fill_slots[slot] = fill_write && fill_slot == slot_t'(slot);
@@ -314,12 +313,14 @@ module cfec_window
         .column_tile       (column_tile[slot]),
         .row_marks         (slot_row_marks[slot]),
         .column_marks      (slot_column_marks[slot]),
-        .row_flip_valid    (row_flip_valid[slot]),
-        .row_flip_row      (row_flip_row[slot]),
-        .row_flip_column   (row_flip_column[slot]),
-        .column_flip_valid (column_flip_valid[slot]),
-        .column_flip_row   (column_flip_row[slot]),
-        .column_flip_column(column_flip_column[slot]),
+        .flip_apply        (flip_apply),
+        .flip_tile         (flips.tile),
+        .row_flip_valid    (flips.row_flip_valid[slot]),
+        .row_flip_row      (flips.row_flip_row[slot]),
+        .row_flip_column   (flips.row_flip_column[slot]),
+        .column_flip_valid (flips.column_flip_valid[slot]),
+        .column_flip_row   (flips.column_flip_row[slot]),
+        .column_flip_column(flips.column_flip_column[slot]),
         .drain_group       (drain_select[slot]),
         .drain_flips       (slot_drain_flips[slot])
     );
@@ -331,22 +332,14 @@ module cfec_window
   logic [ROWS_PER_WRITE-1:0][N-1:0] drain_flips;
 
   cfec_window_xbar u_xbar (
-      .rst_n             (rst_n),
-      .flips             (flips),
-      .row_flip_valid    (row_flip_valid),
-      .row_flip_row      (row_flip_row),
-      .row_flip_column   (row_flip_column),
-      .column_flip_valid (column_flip_valid),
-      .column_flip_row   (column_flip_row),
-      .column_flip_column(column_flip_column),
-      .newer_select      (newer_select),
-      .older_select      (older_select),
-      .slot_row_marks    (slot_row_marks),
-      .slot_column_marks (slot_column_marks),
-      .bank_row_marks    (bank_row_marks),
-      .bank_column_marks (bank_column_marks),
-      .slot_drain_flips  (slot_drain_flips),
-      .drain_flips       (drain_flips)
+      .newer_select     (newer_select),
+      .older_select     (older_select),
+      .slot_row_marks   (slot_row_marks),
+      .slot_column_marks(slot_column_marks),
+      .bank_row_marks   (bank_row_marks),
+      .bank_column_marks(bank_column_marks),
+      .slot_drain_flips (slot_drain_flips),
+      .drain_flips      (drain_flips)
   );
 
   // RELIABILITY OUTPUTS

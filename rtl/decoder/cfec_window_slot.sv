@@ -15,6 +15,8 @@ module cfec_window_slot
     output logic [ENGINE_LANES-1:0][N-1:0] row_marks,
     output logic [ENGINE_LANES-1:0][N-1:0] column_marks,
 
+    input logic                     flip_apply,         // issue slot, out of reset
+    input logic [              2:0] flip_tile,
     input logic [COMMIT_BUDGET-1:0] row_flip_valid,
     input row_t [COMMIT_BUDGET-1:0] row_flip_row,
     input row_t [COMMIT_BUDGET-1:0] row_flip_column,
@@ -34,7 +36,8 @@ module cfec_window_slot
   logic [N-1:0] flips[N];
 
   // PORT DECODE
-  // Each flip port is decoded once into a lane one-hot, held per lane over the
+  // Flip ports come from registers, so the issue slot is the only late term.
+  // Each port is decoded once into a lane one-hot, held per lane over the
   // ports, and a position one-hot.
   logic [ENGINE_LANES-1:0][COMMIT_BUDGET-1:0] row_flip_lanes;
   logic [ENGINE_LANES-1:0][COMMIT_BUDGET-1:0] column_flip_lanes;
@@ -46,45 +49,19 @@ module cfec_window_slot
     assign column_flip_rows[port] = N'(1) << column_flip_row[port];
 
     for (genvar lane = 0; lane < ENGINE_LANES; lane++) begin : g_lane
-      assign row_flip_lanes[lane][port] = row_flip_valid[port]
+      assign row_flip_lanes[lane][port] = flip_apply && row_flip_valid[port]
           && (row_flip_row[port] & LANE_MASK) == row_t'(lane);
-      assign column_flip_lanes[lane][port] = column_flip_valid[port]
+      assign column_flip_lanes[lane][port] = flip_apply && column_flip_valid[port]
           && (column_flip_column[port] & LANE_MASK) == row_t'(lane);
     end
   end
 
-  // FLIP TILE
-  // Each slot decodes its own tile from its flip ports, which keeps the select's
-  // fan-out to the rows of one slot. The tile matters only with a flip present,
-  // and every flip of a clock has the same tile.
-  logic [2*COMMIT_BUDGET-1:0] flip_hits;
-  logic [2*COMMIT_BUDGET-1:0][TILES-1:0] flip_tiles;
-  logic [TILES-1:0] flip_tile;
-
-  for (genvar port = 0; port < COMMIT_BUDGET; port++) begin : g_tile_port
-    assign flip_tiles[port] = TILES'(1) << (row_flip_row[port] >> LANE_BITS);
-    assign flip_tiles[COMMIT_BUDGET+port] = TILES'(1) << (column_flip_column[port] >> LANE_BITS);
-  end
-
-  assign flip_hits = {column_flip_valid, row_flip_valid};
-
-  cfec_window_select #(
-      .WIDTH(TILES),
-      .TERMS(2 * COMMIT_BUDGET)
-  ) u_flip_tile (
-      .select(flip_hits),
-      .terms (flip_tiles),
-      .result(flip_tile)
-  );
-
   // TOGGLES BY LANE
   // A row-part flip hits row tile*ENGINE_LANES + lane of the flip tile and a
   // column-part flip the same column of its row, so the ports are merged per
-  // lane here and spread over the tile in each flip row.
+  // lane first.
   logic [ENGINE_LANES-1:0][N-1:0] row_lane_toggles;
   logic [ENGINE_LANES-1:0][N-1:0] column_lane_toggles;
-  logic [N-1:0][ENGINE_LANES-1:0] row_column_toggles;
-  logic [N-1:0] tile_columns;
 
   for (genvar lane = 0; lane < ENGINE_LANES; lane++) begin : g_toggle_lane
     cfec_window_select #(
@@ -106,17 +83,22 @@ module cfec_window_slot
     );
   end
 
-  always_comb begin
-    for (int row = 0; row < N; row++) begin
-      for (int lane = 0; lane < ENGINE_LANES; lane++) begin
-        row_column_toggles[row][lane] = column_lane_toggles[lane][row];
-      end
-    end
-  end
+  // TOGGLES BY BIT
+  // Every flip of a clock has the same tile. The tile is applied here and not
+  // in the flip rows, because each tile bit reaches 4,096 bits of the slot at
+  // full size, and only inside this module can mapping buffer that fan-out.
+  logic [TILES-1:0] tile_hot;
+  logic [N-1:0][N-1:0] toggles;
+
+  assign tile_hot = TILES'(1) << flip_tile;
 
   always_comb begin
-    for (int column = 0; column < N; column++) begin
-      tile_columns[column] = flip_tile[column>>LANE_BITS];
+    for (int row = 0; row < N; row++) begin
+      for (int column = 0; column < N; column++) begin
+        toggles[row][column] = tile_hot[row>>LANE_BITS]
+            && row_lane_toggles[row%ENGINE_LANES][column]
+            || tile_hot[column>>LANE_BITS] && column_lane_toggles[column%ENGINE_LANES][row];
+      end
     end
   end
 
@@ -150,13 +132,10 @@ module cfec_window_slot
   // FLIP ROWS
   for (genvar row = 0; row < N; row++) begin : g_row
     cfec_window_flip_row u_row (
-        .clk           (clk),
-        .clear         (fill_groups[row>>OFFSET_BITS]),
-        .row_toggles   (row_lane_toggles[row%ENGINE_LANES]),
-        .row_tile      (flip_tile[row>>LANE_BITS]),
-        .column_toggles(row_column_toggles[row]),
-        .tile_columns  (tile_columns),
-        .flips         (flips[row])
+        .clk    (clk),
+        .clear  (fill_groups[row>>OFFSET_BITS]),
+        .toggles(toggles[row]),
+        .flips  (flips[row])
     );
   end
 
