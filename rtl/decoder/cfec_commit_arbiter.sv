@@ -488,9 +488,9 @@ module cfec_commit_arbiter
   end
 
   // COMMIT PORTS
-  // Flips and crossing updates are decoded to ports in the select stage and
-  // registered, merged by window slot as well for the flip planes. Ports follow
-  // the admitted lanes, so only the valid bits wait for the same-slot rule.
+  // Flips and crossing updates are decoded to ports in the select stage, so
+  // that the window and the store take them from registers. Ports follow the
+  // admitted lanes, and only the valid bits wait for the same-slot rule.
   logic  [FLIP_PORTS-1:0] port_valid;
   row_t  [FLIP_PORTS-1:0] port_row;
   row_t  [FLIP_PORTS-1:0] port_column;
@@ -647,8 +647,8 @@ module cfec_commit_arbiter
   end
 
   // ISSUED PORTS
-  // The issue slot gates only the valid bits, so that the advance input stays
-  // off the port decode and the flip count. The window gates its own copy.
+  // The issue slot gates only the valid bits of the ports, so that the advance
+  // input stays off the flip count. The window gates the flips by slot itself.
   assign flips.valid = issue.advance ? pending_flips : '0;
   assign flips.row = pending_rows;
   assign flips.column = pending_columns;
