@@ -21,8 +21,10 @@ proc gate_enables {pattern} {
 set commit_registers [cells_named {u_decoder.u_arbiter/commit*}]
 set budget_registers [cells_named {u_decoder.u_arbiter/budget*}]
 set grant_registers [cells_named {u_decoder.u_arbiter/committed*}]
-set slot_flip_registers [concat [cells_named {u_decoder.u_arbiter/slot_*}] \
-  [cells_named {u_decoder.u_arbiter/commit_tile*}]]
+# The flips merged by slot and the commit tile are registers named after the
+# interface signals that they drive.
+set slot_flip_registers [concat [cells_named {u_decoder.u_arbiter/flips.*_flip_*}] \
+  [cells_named {u_decoder.u_arbiter/commit.own_tile*}]]
 set paths [list \
   "commit to store zero flags" \
     [list -from $commit_registers -to [cells_named {u_decoder.u_store*zero*}]] \
