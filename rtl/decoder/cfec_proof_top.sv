@@ -12,7 +12,7 @@ module cfec_proof_top
     input logic  [MAG_W-1:0] rel_threshold,
     input logic              clear_request,
     input logic              drain_request,
-    input logic              flush_request = 1'b0,  // free in the proof, tied off in simulation
+    input logic              flush_request = 1'b0, // free in the proof, tied off in simulation
 
     input logic [BANKS-1:0]                          decode_request,
     input logic [BANKS-1:0][DECODE_FLIPS-1:0]        flip_request,
@@ -265,6 +265,33 @@ module cfec_proof_top
           column_flip[bank][column_ports] = 1'b1;
           column_flip_row[bank][column_ports] = row_t'(flip_position[bank][flip]);
           column_ports++;
+        end
+      end
+    end
+  end
+
+  // The window takes the same flips merged by slot
+  always_comb begin
+    flips.tile = 3'(entry);
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int index = 0; index < COMMIT_BUDGET; index++) begin
+        flips.row_flip_valid[slot][index] = 1'b0;
+        flips.row_flip_row[slot][index] = '0;
+        flips.row_flip_column[slot][index] = '0;
+        flips.column_flip_valid[slot][index] = 1'b0;
+        flips.column_flip_row[slot][index] = '0;
+        flips.column_flip_column[slot][index] = '0;
+        for (int bank = 0; bank < BANKS; bank++) begin
+          if (newer_slot[bank] == slot_t'(slot) && row_flip[bank][index]) begin
+            flips.row_flip_valid[slot][index] = 1'b1;
+            flips.row_flip_row[slot][index] = entry;
+            flips.row_flip_column[slot][index] = row_flip_column[bank][index];
+          end
+          if (older_slot[bank] == slot_t'(slot) && column_flip[bank][index]) begin
+            flips.column_flip_valid[slot][index] = 1'b1;
+            flips.column_flip_row[slot][index] = column_flip_row[bank][index];
+            flips.column_flip_column[slot][index] = entry;
+          end
         end
       end
     end

@@ -107,6 +107,7 @@ module cfec_window_tb;
     issue.bank_read = '0;
     issue.bank_store = '0;
     flips.valid = '0;
+    route_flips();
   endtask
 
   // Inputs during reset are random, and the window must not take them
@@ -123,6 +124,38 @@ module cfec_window_tb;
       flips.slot[port] = slot_t'(random_below(SLOTS));
       flips.row[port] = row_t'(random_below(N));
       flips.column[port] = row_t'(random_below(N));
+    end
+    flips.tile = 3'(random_below(TILES));
+    route_flips();
+  endtask
+
+  // The window takes the same flips merged by slot
+  task automatic route_flips();
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int index = 0; index < COMMIT_BUDGET; index++) begin
+        flips.row_flip_valid[slot][index] = 1'b0;
+        flips.row_flip_row[slot][index] = '0;
+        flips.row_flip_column[slot][index] = '0;
+        flips.column_flip_valid[slot][index] = 1'b0;
+        flips.column_flip_row[slot][index] = '0;
+        flips.column_flip_column[slot][index] = '0;
+        for (int bank = 0; bank < BANKS; bank++) begin
+          int row_port;
+          int column_port;
+          row_port = flip_port(bank, FLIP_ROW_PART, index);
+          column_port = flip_port(bank, FLIP_COLUMN_PART, index);
+          if (flips.valid[row_port] && flips.slot[row_port] == slot_t'(slot)) begin
+            flips.row_flip_valid[slot][index] = 1'b1;
+            flips.row_flip_row[slot][index] = flips.row[row_port];
+            flips.row_flip_column[slot][index] = flips.column[row_port];
+          end
+          if (flips.valid[column_port] && flips.slot[column_port] == slot_t'(slot)) begin
+            flips.column_flip_valid[slot][index] = 1'b1;
+            flips.column_flip_row[slot][index] = flips.row[column_port];
+            flips.column_flip_column[slot][index] = flips.column[column_port];
+          end
+        end
+      end
     end
   endtask
 
@@ -220,6 +253,8 @@ module cfec_window_tb;
         end
       end
     end
+    flips.tile = 3'(request.tile);
+    route_flips();
   endtask
 
   // LOOKUP CHECK
