@@ -7,7 +7,7 @@ reported faults they could show. A second reading of the plan added the cases
 from R10 on. R17 to R21 come from one reviewer who had no part in the closure
 changes (the registered zero test, the two-stage budget and the window flush)
 and read them against the requirements, the plan and the specification. R22 to
-R27 are rules that the specification had left open, found by failing cases and
+R28 are rules that the specification had left open, found by failing cases and
 by reading, and decided as a user of the block would expect. Each row gives the failing case, its severity, the fix in the
 plan or the specification, and the test or run that covers it. The last column
 gives the result of the latest run of ``make lint elab test`` on the design,
@@ -247,7 +247,7 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        enters. The front end is 8 clocks deep with idle clocks counted, and a
        data clock that straddles the load is substituted.
      - ``top_qpsk_mode_change_offset_n32``, ``top_qpsk_mode_change_gaps_n32``, ``top_mix1_n32``, ``top_mix2_n32``, ``top_mix3_n32``, ``top_mix6_n32``
-     - rule in the specification and the design; the six cases agree with the design when the model takes the rule at frame offset 0, but two full-size cases then differ, so the model keeps the earlier offset-0 write clock and the six cases are known issues
+     - passes
    * - R23
      - ``presetn`` in the clocks after an apply loads leaves open which set
        governs the samples that entered between the load and the reset.
@@ -294,4 +294,20 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        Within the limit the read side resynchronizes, and beyond it the late
        lanes are in overflow.
      - ``top_qpsk_slip_repeat_n32``, ``top_qpsk_skew_overflow_n32``, ``deskew_n32``
+     - passes
+   * - R28
+     - At full size the overhead takes one clock. A lane that misses a frame
+       start wrote the last data clock of the frame before it in the clock of
+       the missed overhead word, while a model that ends the lane's writes as
+       soon as the missed alignment word is in substitutes that data clock.
+       With the write clock of a data clock at frame offset 0 one valid clock
+       after its word, a slip then gives a few different bits in flagged
+       frames at full size only.
+     - minor
+     - A lane that unlocks on missed frame starts writes every data clock of
+       the frames before the missed start, because the miss is judged in the
+       clock of the word that holds data clock 0 of the missed frame. The
+       specification states it and the model follows the design. The write
+       clock one valid clock after the word holds in the model at both sizes.
+     - ``top_qpsk_swap_slip_n128`` and ``top_qpsk_three_core_resync_n128`` (a slip at frame offset 0); the six apply-boundary cases of R22
      - passes

@@ -819,6 +819,12 @@ The deskew counts time in valid clocks. These rules fix the edges:
   overflow.
 - Data clocks that a lane never wrote in a frame it started (because it
   unlocked) are substituted.
+- A lane that unlocks on missed frame starts writes every data clock of the
+  frames before the missed start. The miss is judged in the valid clock of the
+  word that holds the first DP symbol of data clock 0 of the missed frame. At
+  full size, where the overhead takes one clock, the last data clock before
+  the missed start is therefore written in the valid clock in which the
+  overhead word of the missed start entered.
 - The first frame after the initial synchronization also carries the
   discontinuity mark.
 - ``CTRL.RESYNC`` while the read side is not synchronized has no effect.

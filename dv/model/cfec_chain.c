@@ -545,8 +545,10 @@ void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t
       }
       if (!front_enabled(chain, p)) continue;
       cfec_aligner_advance(aligner, &chain->front_config, &chain->geometry, &chain->stream[p]);
+      /* A miss is judged with the word that holds data clock 0 of the missed
+         frame, after the lane has written every data clock of its recorded
+         frames, so the loss leaves their write stamps alone */
       if (was_locked && (aligner->state != CFEC_LOCK || aligner->lock_epoch != epoch)) {
-        mark_unlocked(aligner, epoch, chain->valid_clock);
         chain->lock_losses++;
       }
     }

@@ -389,18 +389,12 @@ static int alignment_match(const cfec_config_t *config, const cfec_symbol_stream
   return __builtin_popcountll(difference) <= config->aw_tolerance;
 }
 
-/* The lane writes a data clock in the valid clock of the word that holds its
-   last symbol. Away from frame offset 0 that is the word after the one holding
-   its first symbol, as Deskew and lane reorder states. At offset 0 the
-   specification puts the write one clock later, but that rule makes two
-   full-size cases differ from the design (README, Known issues), so the model
-   keeps the word's own clock there. */
+/* Write clock of a data clock, the valid clock after its first symbol's word */
 long cfec_data_clock_written(const cfec_geometry_t *geometry, int modulation,
                              const cfec_symbol_stream_t *stream, long frame_start, int data_clock) {
   long first = frame_start + cfec_overhead_symbols(modulation) +
                (long)data_clock * cfec_symbols_per_clock(geometry, modulation);
-  long last = first + cfec_symbols_per_clock(geometry, modulation) - 1;
-  return last < stream->length ? stream->clock[last] : -1;
+  return first < stream->length ? stream->clock[first] + 1 : -1;
 }
 
 static void record_frame(cfec_aligner_t *aligner, const cfec_config_t *config,
