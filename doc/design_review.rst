@@ -296,18 +296,19 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
      - ``top_qpsk_slip_repeat_n32``, ``top_qpsk_skew_overflow_n32``, ``deskew_n32``
      - passes
    * - R28
-     - At full size the overhead takes one clock. A lane that misses a frame
-       start wrote the last data clock of the frame before it in the clock of
-       the missed overhead word, while a model that ends the lane's writes as
-       soon as the missed alignment word is in substitutes that data clock.
-       With the write clock of a data clock at frame offset 0 one valid clock
-       after its word, a slip then gives a few different bits in flagged
-       frames at full size only.
+     - The specification did not say whether a lane that unlocks on missed
+       frame starts still writes the last data clock before the missed start.
+       At full size the overhead takes one clock, so that data clock is
+       written in the clock in which the missed overhead word enters, where the
+       alignment word can already be seen to miss. A model that stops the
+       lane's writes there substitutes it, and a slip gives a few different
+       bits in flagged frames at full size only.
      - minor
      - A lane that unlocks on missed frame starts writes every data clock of
-       the frames before the missed start, because the miss is judged in the
-       clock of the word that holds data clock 0 of the missed frame. The
-       specification states it and the model follows the design. The write
-       clock one valid clock after the word holds in the model at both sizes.
+       the frames before the missed start, because the miss is judged with the
+       word that holds data clock 0 of the missed frame. The specification
+       states it and the model follows the design. The model also takes the
+       specification's write clock at frame offset 0 (one valid clock after
+       the data clock's word) at both sizes.
      - ``top_qpsk_swap_slip_n128`` and ``top_qpsk_three_core_resync_n128`` (a slip at frame offset 0); the six apply-boundary cases of R22
-     - passes
+     - the six cases pass; the standalone model gives the same output as before on every full-size case except ``top_qpsk_core_count_change_n128``, and the full-size cases have not been rerun against the design
