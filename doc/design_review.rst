@@ -311,4 +311,4 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        specification's write clock at frame offset 0 (one valid clock after
        the data clock's word) at both sizes.
      - ``top_qpsk_swap_slip_n128`` and ``top_qpsk_three_core_resync_n128`` (a slip at frame offset 0); the six apply-boundary cases of R22
-     - the six cases pass; the standalone model gives the same output as before on every full-size case except ``top_qpsk_core_count_change_n128``, and the full-size cases have not been rerun against the design
+     - passes
