@@ -9,6 +9,7 @@ rtl/if/cfec_flip_if.sv
 rtl/if/cfec_candidate_if.sv
 rtl/decoder/cfec_synd_store_entry.sv
 rtl/decoder/cfec_synd_store_slot.sv
+rtl/decoder/cfec_synd_store_bypass.sv
 rtl/decoder/cfec_synd_store.sv
 rtl/decoder/cfec_arbiter_popcount.sv
 rtl/decoder/cfec_arbiter_prefix_count.sv

@@ -1,6 +1,7 @@
 rtl/checkers/cfec_clock_gate_checker.sv
 rtl/checkers/cfec_ram_1p_checker.sv
 rtl/checkers/cfec_ram_1r1w_checker.sv
+rtl/checkers/cfec_synd_store_checker.sv
 rtl/checkers/cfec_combiner_checker.sv
 rtl/checkers/cfec_tracker_checker.sv
 rtl/checkers/cfec_aligner_checker.sv

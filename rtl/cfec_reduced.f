@@ -34,6 +34,7 @@ rtl/decoder/cfec_window_xbar.sv
 rtl/decoder/cfec_window.sv
 rtl/decoder/cfec_synd_store_entry.sv
 rtl/decoder/cfec_synd_store_slot.sv
+rtl/decoder/cfec_synd_store_bypass.sv
 rtl/decoder/cfec_synd_store.sv
 rtl/decoder/cfec_sched.sv
 rtl/decoder/cfec_arbiter_flip_decode.sv

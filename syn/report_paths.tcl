@@ -30,6 +30,10 @@ set paths [list \
     [list -to [cells_named {u_decoder.u_sched/gated*}]] \
   "store read selects" \
     [list -to [cells_named {u_decoder.u_store/read_syndromes*}]] \
+  "store unit read selects" \
+    [list -to [cells_named {read_syndromes*}]] \
+  "store unit touched lookup" \
+    [list -to [get_ports -quiet {*lookup_touched*}]] \
   "arbiter budget scan" \
     [list -from $budget_registers -to [cells_named {u_decoder.u_arbiter/select_admitted*}]] \
   "arbiter select loop" \

@@ -122,7 +122,7 @@ module cfec_synd_store
 
   // STORES
   synd_t [STORES-1:0][ENGINE_LANES-1:0] tile_syndromes;
-  logic [STORES-1:0][ENGINE_LANES-1:0] tile_touched;
+  logic  [STORES-1:0][ENGINE_LANES-1:0] tile_touched;
 
   for (genvar store = 0; store < STORES; store++) begin : g_store
     cfec_synd_store_slot u_slot (
@@ -156,11 +156,34 @@ module cfec_synd_store
   end
 
   // BANK SELECTS
+  // The tile and store selects take registered entries and flags, and the
+  // commits of this clock are XORed or ORed in after them. This keeps the
+  // select muxes off the path from the commit port.
   synd_t [BANKS-1:0][ENGINE_LANES-1:0] bank_syndromes;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    assign bank_syndromes[bank] = tile_syndromes[issue.bank_store[bank]];
-    assign commit.lookup_touched[bank] = tile_touched[commit.lookup_store[bank]];
+    synd_t [ENGINE_LANES-1:0] read_updates;
+    logic  [ENGINE_LANES-1:0] lookup_hits;
+
+    cfec_synd_store_bypass u_bypass (
+        .read_store    (issue.bank_store[bank]),
+        .read_tile     (issue.tile),
+        .lookup_store  (commit.lookup_store[bank]),
+        .lookup_tile   (commit.lookup_tile),
+        .own_valid     (commit.own_valid),
+        .own_syndrome  (commit.own_syndrome),
+        .own_store     (commit.own_store),
+        .own_tile      (commit.own_tile),
+        .cross_valid   (commit.cross_valid),
+        .cross_store   (commit.cross_store),
+        .cross_entry   (commit.cross_entry),
+        .cross_syndrome(commit.cross_syndrome),
+        .read_updates  (read_updates),
+        .lookup_hits   (lookup_hits)
+    );
+
+    assign bank_syndromes[bank] = tile_syndromes[issue.bank_store[bank]] ^ read_updates;
+    assign commit.lookup_touched[bank] = tile_touched[commit.lookup_store[bank]] | lookup_hits;
   end
 
   // READ REGISTERS

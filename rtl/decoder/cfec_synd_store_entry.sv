@@ -14,14 +14,13 @@ module cfec_synd_store_entry
     input logic  [        1:0] touched_clear,     // per parity of the read slot
 
     output synd_t       syndrome,
-    output synd_t       visible,
-    output logic        hit,
     output logic  [1:0] touched
 );
 
   // UPDATE SUM
   synd_t [UPDATES-1:0] masked;
   synd_t update;
+  logic hit;
 
   always_comb begin
     for (int source = 0; source < UPDATES; source++) begin
@@ -39,7 +38,6 @@ module cfec_synd_store_entry
     end
   end
 
-  assign visible = syndrome ^ update;
   assign hit = |update_hits;
 
   // SYNDROME
@@ -47,7 +45,7 @@ module cfec_synd_store_entry
     if (!rst_n || clear) begin
       syndrome <= '0;
     end else begin
-      syndrome <= visible ^ fill_syndrome;
+      syndrome <= syndrome ^ update ^ fill_syndrome;
     end
   end
 

@@ -9,22 +9,22 @@ module cfec_synd_store_slot
     input logic rst_n,
     input logic advance,
 
-    input logic  [BANKS-1:0]                   own_select,      // banks whose own store this is
+    input logic  [BANKS-1:0]                   own_select,         // banks whose own store this is
     input logic  [BANKS-1:0][ENGINE_LANES-1:0] bank_own_valid,
     input synd_t [BANKS-1:0][ENGINE_LANES-1:0] bank_own_syndrome,
-    input logic  [TILES-1:0]                   own_tile,        // one-hot
+    input logic  [TILES-1:0]                   own_tile,           // one-hot
 
     input logic  [PARTS-1:0][BANKS-1:0][COMMIT_BUDGET-1:0] cross_select,  // ports aimed at this store
-    input logic  [CROSS_PORTS-1:0]            cross_valid,
-    input row_t  [CROSS_PORTS-1:0]            cross_entry,
-    input synd_t [CROSS_PORTS-1:0]            cross_syndrome,
+    input logic [CROSS_PORTS-1:0] cross_valid,
+    input row_t [CROSS_PORTS-1:0] cross_entry,
+    input synd_t [CROSS_PORTS-1:0] cross_syndrome,
 
-    input logic                                 accumulate,        // takes the column contributions
-    input logic                                 lead,              // takes the row syndromes
-    input logic  [WRITES_PER_BLOCK-1:0]         fill_write,        // one-hot row group
-    input synd_t [  ROWS_PER_WRITE-1:0]         row_syndromes,
-    input synd_t [               N-1:0]         column_syndromes,
-    input logic                                 clear,
+    input logic                         accumulate,        // takes the column contributions
+    input logic                         lead,              // takes the row syndromes
+    input logic  [WRITES_PER_BLOCK-1:0] fill_write,        // one-hot row group
+    input synd_t [  ROWS_PER_WRITE-1:0] row_syndromes,
+    input synd_t [               N-1:0] column_syndromes,
+    input logic                         clear,
 
     input logic [TILES-1:0] read_tile,     // one-hot
     input logic [      2:0] read_index,
@@ -117,7 +117,6 @@ module cfec_synd_store_slot
   end
 
   // ENTRIES
-  synd_t [N-1:0] visible;
   logic [N-1:0] lookup_flags;
 
   for (genvar entry = 0; entry < N; entry++) begin : g_entry
@@ -129,7 +128,6 @@ module cfec_synd_store_slot
     logic [PARTS*COMMIT_BUDGET-1:0] entry_cross_hits;
     synd_t [PARTS*COMMIT_BUDGET-1:0] entry_cross_syndromes;
     synd_t fill_syndrome;
-    logic hit;
     logic [1:0] touched;
 
     for (genvar port = 0; port < PARTS * COMMIT_BUDGET; port++) begin : g_port
@@ -149,12 +147,10 @@ module cfec_synd_store_slot
         .clear           (clear),
         .touched_clear   (read_clear & {2{read_tile[TILE]}}),
         .syndrome        (syndromes[entry]),
-        .visible         (visible[entry]),
-        .hit             (hit),
         .touched         (touched)
     );
 
-    assign lookup_flags[entry] = touched[lookup_parity] || hit;
+    assign lookup_flags[entry] = touched[lookup_parity];
   end
 
   // ZERO FLAG
@@ -170,12 +166,14 @@ module cfec_synd_store_slot
   end
 
   // TILE VIEWS
-  synd_t [TILES-1:0][ENGINE_LANES-1:0] visible_tiles;
-  logic [TILES-1:0][ENGINE_LANES-1:0] lookup_tiles;
+  // Registered values only. The commits of this clock are added per bank in
+  // the store bypass, after the tile and store selects.
+  synd_t [TILES-1:0][ENGINE_LANES-1:0] syndrome_tiles;
+  logic  [TILES-1:0][ENGINE_LANES-1:0] lookup_tiles;
 
-  assign visible_tiles = visible;
-  assign lookup_tiles = lookup_flags;
-  assign tile_syndromes = visible_tiles[read_index];
-  assign tile_touched = lookup_tiles[lookup_index];
+  assign syndrome_tiles = syndromes;
+  assign lookup_tiles   = lookup_flags;
+  assign tile_syndromes = syndrome_tiles[read_index];
+  assign tile_touched   = lookup_tiles[lookup_index];
 
 endmodule
