@@ -250,14 +250,21 @@ choices took 69 seconds), and the earlier run took about 18 minutes per slot.
 |---|---|---|---|---|
 | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top`, this release | 528,963 | 6 fakeregfile_128x64 | +545.1 / +1,554.1 ps | 39:50 / 1.6 GB |
 | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top`, before the registered zero test | 507,991 | 6 fakeregfile_128x64 | -34.2 / +1,279.8 ps | 31:00 / 1.5 GB |
+| `make synth SYN_BUILD=full SYN_TOP=cfec_top`, fourth attempt, RTL of the registered zero test, the budget stage and the flush, before the flips were registered by slot and the store bypass | 3,772,149 | 8 fakeram7_64x256, 69 fakeregfile_128x64, 16 fakeregfile_64x64 | -8,275.8 / -2,178.4 ps from register to register | 1:09:57 / 9.7 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_top`, third attempt, RTL before the registered zero test, the budget stage and the flush | 3,741,400 | 8 fakeram7_64x256, 69 fakeregfile_128x64, 16 fakeregfile_64x64 | -8,417.4 / -2,272.8 ps from register to register | 3:22:02 / 9.8 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_synd_store` | 931,933 (8 slots of 108,270, 1,024 entries of 684) | none | +1,816.6 / +2,155.7 ps; -243.5 / +390.0 ps from the commit port to the zero flags | 43:45 / 2.4 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_window` | 1,519,712 (8 slots of 158,487, crossbar 162,126) | 8 fakeram7_64x256, 16 fakeregfile_64x64 | +1,603.9 / +2,065.5 ps | 8:13 / 4.4 GB |
+| `make synth SYN_BUILD=full SYN_TOP=cfec_window_slot`, flips registered by slot in the arbiter (one of 8) | 182,263 | none | +1,108.6 / +1,417.2 ps from the flip ports to the flip states; +2,258 / +2,364 ps from register to register | 9:43 |
+| `make synth SYN_BUILD=full SYN_TOP=cfec_window_slot`, before that change | 158,627 | none | -7,743.4 / -2,411.2 ps from the flip ports to the flip states, through one OR4 driving 2,080 loads | 2:55 |
+| `make synth SYN_BUILD=full SYN_TOP=cfec_synd_store`, same-clock commits added after the selects | 991,826 | none | +1,923.5 / +2,209.1 ps from register to register; from the commit port +209.8 / +602.9 ps to `lookup_touched` and +858.8 / +1,303.1 ps to `read_syndromes` | 52:16 / 2.5 GB |
+| `make synth SYN_BUILD=full SYN_TOP=cfec_synd_store_slot`, same change (one of 8) | 106,095 | none | +588.0 / +775.0 ps | |
+| `make synth SYN_BUILD=full SYN_TOP=cfec_synd_store_bypass` (one of 5) | 14,824 | none | +221.5 / +597.8 ps from port to port | |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_engine_bank` (one of 5) | 76,066 (16 engines of 3,283) | none | +1,828.6 / +2,155.8 ps | 4:28 / 0.5 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` | 344,989 (5 budget scans of 42,698) | none | -341.7 / +1,115.5 ps | 1:28:26 / 1.3 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter`, two-stage budget, before the last change of the commit ports | | none | +114.3 / +1,328 ps from register to register; -116.1 / +553.9 ps on an input-port path | 77 minutes |
-| `make synth SYN_BUILD=reduced SYN_TOP=cfec_commit_arbiter`, this release | | none | +698.4 / +829.3 ps | a few minutes |
+| `make synth SYN_BUILD=reduced SYN_TOP=cfec_commit_arbiter`, flips registered by slot | 45,408 | none | +1,450.2 / +1,968.9 ps from register to register; +700.5 / +830.4 ps on port paths | 3:19 |
 | `make synth SYN_BUILD=reduced SYN_TOP=cfec_synd_store`, registered zero flags | 194,504 | none | +1,830 ps from register to register at WC; -45.4 ps at WC from port to port on the touched lookup; zero flags +1,403.7 ps | |
+| `make synth SYN_BUILD=reduced SYN_TOP=cfec_synd_store`, same-clock commits added after the selects | 213,639 | none | +1,959.5 ps from register to register at WC; touched lookup +230.7 / +613.7 ps and read selects +925.0 / +1,328.3 ps from port to port | |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_sched` | 895 | none | +1,951.5 / +2,210.6 ps | 0:27 / 0.3 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_tracker` | 38,798 | none | +1,027.3 / +1,779.3 ps | 4:54 / 0.4 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_combiner` (one of 4) | 39,358 | none | +1,831.4 / +2,159.4 ps | 3:42 / 1.0 GB |
@@ -319,6 +326,29 @@ started first thing in a session on the RTL before the registered zero test,
 the budget stage and the flush, ran to the end in 3:22:02 at a peak of 9.8 GB
 (2:59 of it in Yosys, 64 minutes of that in ABC), and its figures are in the
 table above and under Known issues.
+
+The fourth attempt ran on the RTL with the registered zero test, the budget
+stage and the flush, and with the aligners, combiners and engine banks taking
+their slices as ports, so identical copies merged before mapping. It was
+started first thing in a session on two cores of its own (`taskset`), beside
+a two-core CI run and test builds, and synthesis took 1:09:57 at a peak of
+9.7 GB. The timing step then took about 20 minutes and about 10 GB. Its named
+paths step was stopped by the kernel's out-of-memory killer at 17.6 GB while
+test builds shared the machine, and a second query for the worst register
+paths outside the window's flip states was stopped the same way, so the paths
+between units other than the one below have no figure at full size.
+
+The worst register path, -8,275.8 ps at WC from the scheduler's
+`issue.advance` and -2,178.4 ps at BC from the arbiter's `commit_base`, ends
+at the flip states of a window slot. Up to the slot's flip-tile decode it
+takes 1.05 ns. There one OR5 drives 2,080 loads in 16 flip-row modules and
+takes 7.47 ns, because ABC maps one module at a time and leaves a net that
+leaves its module unbuffered. The flip rows add about 0.2 ns. The arbiter now
+merges the flips by slot and registers them (`make synth SYN_BUILD=full
+SYN_TOP=cfec_window_slot` gives +1,108.6 ps at WC from the registered flip
+ports to the flip states, against -7,743.4 ps before), and the store adds the
+same-clock commits after its selects. Both changes came after the fourth
+attempt, so the full-size top of this release has not been synthesized whole.
 
 | Step | First attempt | Second attempt |
 |---|---|---|
@@ -534,13 +564,12 @@ The blocks not yet in the table stand as follows:
 
 | Item | Reason |
 |---|---|
-| Full-size top timing | the third attempt at `make synth SYN_BUILD=full SYN_TOP=cfec_top` finished, on the RTL as it stood before this release's closure changes (3,741,400 cells, 3:22:02 and 9.8 GB on this 8-core machine beside test builds). Its worst register path, -8,417.4 ps at WC and -2,272.8 ps at BC after synthesis with ideal clocks and no buffering, runs from the arbiter's `pending` flag through the crossbar into the flip states of a window slot, where one NAND2 of the slot's flip-tile decode drives 2,080 loads and takes 7.47 ns. Without that net the path still takes about 3.2 ns against 2.5 ns, so the flip-tile decode of a window slot needs a register stage or a buffer tree of its own at full size. The final RTL has not been synthesized at full size whole (a run takes more than three hours), and the named paths of the third attempt were still being reported when this release was made. |
+| Full-size top timing | the fourth attempt at `make synth SYN_BUILD=full SYN_TOP=cfec_top` ran to the end on the RTL before the flips were registered by slot and the store took its same-clock commits after the selects (3,772,149 cells, 1:09:57 and 9.7 GB). Its worst register path, -8,275.8 ps at WC and -2,178.4 ps at BC with ideal clocks and no buffering, ends at a window slot's flip states through one OR5 that drives 2,080 loads (Full-size top). That net is gone in this release, and the full-size window slot meets timing from its flip ports (+1,108.6 ps at WC), but the whole full-size top of this release has not been synthesized, so the paths between its units are not timed at full size. The named paths of the fourth attempt were lost to the out-of-memory killer. The flip path has had two restructurings (the tile decode moved into each slot, then the flips registered by slot), and the second is measured at unit level only. A whole-top run takes about 1.5 hours with its timing and needs 10 GB or more beside the test builds. |
 | Reduced top hold at BC with ideal clocks | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` on this release meets setup from register to register at both corners (+545.1 ps at WC, +1,554.1 ps at BC, from the arbiter's `commit_base` into the window's flip states), but its hold slack with ideal clocks is -11.9 ps at BC (+37.9 ps at WC), which placement and the clock tree have not yet been given the chance to repair. Paths from the resets are left out, because the resets are unbuffered until placement. The named path from the commit registers to the store's zero flags found no cells by its name pattern. |
-| Budget scan at full size | the scan now has a pipeline stage of its own (Arbitration in the specification), so no loop from the registered grants through a scan closes within one clock. `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` on the two-stage arbiter gave +114.3 ps at WC from register to register (`budget_valid` to `select_admitted`) and +1,328 ps at BC, against -341.7 ps before. That run left -116.1 ps at WC on an input-port path (`issue.advance` through the commit ports into the flip-write count), which a later change reduced to one gate. The full-size arbiter has not been synthesized again since, and the reduced arbiter of the final RTL has +698.4 ps at WC. |
-| Store read select and touched lookup at full size | the zero flags are now registered from the registered entries (Schedule in the specification), so the commit path ends at the entries and the zero-flag registers. The store's read select and its touched lookup still run from the commit port through the entry update in one clock. In the reduced store (`make synth SYN_BUILD=reduced SYN_TOP=cfec_synd_store`, 194,504 cells) the touched lookup has -45.4 ps at WC from port to port under the unit port budgets, +1,830 ps from register to register, and the zero flags +1,403.7 ps. The full-size store has not been synthesized since the change, and from the earlier full-size figures these two paths are expected to miss by about 0.25 ns in the store alone. |
+| Commit arbiter at full size | the budget scan has a pipeline stage of its own (Arbitration in the specification). `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` on the two-stage arbiter gave +114.3 ps at WC from register to register, against -341.7 ps before. The arbiter now also decodes the flip ports by window slot in its select stage and registers them, which adds a 32-flip OR per port and a 5-way slot merge after the same-slot rule. At N = 32 this costs about 313 ps (`make synth SYN_BUILD=reduced SYN_TOP=cfec_commit_arbiter`, +1,450.2 ps at WC from register to register), and the full-size arbiter has not been synthesized since, so its select stage is the main open timing risk at full size. |
 | Layout of the reduced build not finished | the engine bank, the aligner, the output stage, the combiner, the scheduler and the window's hold buffer (`cfec_ram_1r1w`) are laid out clean (Layout), all with the earlier minimum input delay of 250 ps, and the scheduler, combiner, aligner and engine bank have changed since. The deframer and the interleaver were stopped in detailed routing and the tracker in global placement. The window slot was last stopped in detailed routing on one stubborn violation, and the crossbar has not been run since its pin placement failed. The commit arbiter, the registers, the deskew, the store slot and the hard-decision stripe (`cfec_ram_1p`, whose run was stopped unfinished to leave the machine to the checks) have not been laid out, and about 7,900 cells of the window have no block. |
 | Window and store remainders not laid out | the window's own logic (61,194 cells) and the store's own logic (6,196 cells) sit in the window and store modules beside their slots. In the window about 53,200 of them are the eight hard-decision stripes and the hold buffer, which at N = 32 are flop arrays behind the RAM wrappers and can be named as blocks (`cfec_ram_1p`, `cfec_ram_1r1w`). They have been synthesized as such and meet timing, but their layouts have not been run. The other 7,900 or so cells of the window, and in the store the fill contributions, the store decode and the bank read selects, need modules of their own to be laid out. |
-| Port budgets between units | every block is timed with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The window crossbar is combinational between the commit arbiter's flip ports and the slots' flip rows, so a path through the three is timed only at the top (see the setup row above). The minimum input delay is 75 ps, the smallest clock insertion delay at BC that a layout has measured (`cfec_ram_1r1w`, whose `final_clock_latency_BC.rpt` gives 75.0 to 95.2 ps). Every layout in the Layout table was made with the earlier 250 ps, so their input hold paths have not been checked at 75 ps. The outputs keep a minimum delay of -10 ps. |
+| Port budgets between units | every block is timed with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The flips now leave the arbiter's registers merged by slot and reach the slots without the crossbar, and the store's commit ports reach its entries and its bypass from the arbiter's commit port logic, so both paths are bounded by registers at each end. The path from the arbiter's commit registers through the commit port logic into the store has not been timed end to end at full size. The minimum input delay is 75 ps, the smallest clock insertion delay at BC that a layout has measured (`cfec_ram_1r1w`, whose `final_clock_latency_BC.rpt` gives 75.0 to 95.2 ps). Every layout in the Layout table was made with the earlier 250 ps, so their input hold paths have not been checked at 75 ps. The outputs keep a minimum delay of -10 ps. |
 | CI time on two cores | `taskset -c 0,1 .ci/run` passed in 1 h 27 min 3 s on a clean clone with an empty home and compiler cache, within the aim of 100 minutes. The run was not alone on the machine: a full-size synthesis ran on two other cores and test builds on the remaining four (load average 17 to 27), so memory bandwidth and the page cache were shared, and `make test` was given 8 GB because `make elab` ran beside it. On eight cores the CI that landed the previous version took 36 min 27 s, against the aim of about 30 minutes. Both figures are for the version before this release's test changes (five N = 32 top-level cases of about 5 s each were added since). Verilator's hierarchical blocks were tried for the window slot, store slot and engine (the engine bank is refused because of its modport ports) and cut the N = 32 decoder's C++ from 42 to 23 MB, but they are not used, because their builds warn and report a false combinational loop and no test has run on them. |
 | Excluded cover point | `c_budget_drop` cannot be reached at N = 32, where a bank has four lanes of at most two flips against a budget of 8. The full-size decoder cases reach it but are built without coverage, and an instrumented arbiter test at N = 128 did not finish compiling in 45 minutes. It is excluded in `dv/coverage_waivers.txt` with this reason, and `make coverage` prints it. Two new cover points are bound but not planned for the same kind of reason: `c_late_drop_after_budget_drop` needs a budget drop, and `c_report_with_last_clock` needs a resynchronization decided in the clock of the frame's last data clock, which the 16 overhead clocks of an N = 32 frame never allow. |
 | Mutants | m16 (one more clock edge for a disabled combiner) survives `combiner_n32` and is waived, because no killing test or proof of equivalence was found. m14 is proved equivalent with eqy on every run. The draw now takes only statements that reach the netlist, so m23 and m31 to m35, which fell in functions run only at elaboration or on lines that are gone, have left the table. m05 and m11 left it when the arbiter and the window were restructured, and m37 and m38 were drawn in their place. m38 is killed by `deskew_n32`. m37 (the three-core flag of a drained block inverted) survived `decoder_errors_n32`, whose testbench never changed that flag, so the testbench now switches it every two blocks and checks it on every descriptor, and m37 is killed. |
