@@ -503,7 +503,9 @@ net or a negative slack.
 | `cfec_aligner` | 6,484 | 903 um² | 44% | +1,117.2 / +1,447.3 ps | +36.5 / +8.8 ps | 0 | 0 | 1:46 / 3.6 GB |
 | `cfec_output_stage` | 1,646 and 2 macros | 731 um² | 42% | +828.3 / +893.7 ps | +83.0 / +5.2 ps | 0 | 0 | 0:10 / 2.0 GB |
 | `cfec_combiner` | 3,231 | 388 um² | 44% | +1,330.6 / +1,520.8 ps | +27.2 / +26.9 ps | 0 | 0 | 1:22 / 3.7 GB |
-| `cfec_sched` | 1,019 | 117 um² | 42% | +514.3 / +749.5 ps | +96.1 / +41.5 ps | 0 | 0 | 1:05 / 1.3 GB |
+| `cfec_sched` | 1,065 | 124 um² | 44% | +592.0 / +786.5 ps | +11.6 / +40.4 ps | 0 | 0 | 11:41 / 1.3 GB |
+| `cfec_deframer` | 5,552 | 704 um² | 42% | +1,002.6 / +1,384.2 ps | +7.0 / +27.6 ps | 0 | 0 | 55:04 / 2.5 GB |
+| `cfec_interleaver` | 3,309 | 470 um² | 45% | +1,262.1 / +1,476.2 ps | +10.4 / +32.1 ps | 0 | 0 | 55:52 / 3.4 GB |
 | `cfec_ram_1r1w` (the window's hold buffer, 32 by 64) | 11,179 | 1,580 um² | 41% | +893.4 / +1,362.6 ps | +94.1 / +41.6 ps | 0 | 0 | 2:40:58 / 4.1 GB |
 
 Every row was measured with `make pnr PNR_TOPS=<block>`, except the engine
@@ -511,17 +513,18 @@ bank, which was started by hand with the same flow call, timing step and
 report script before that target existed. The combiner's run stopped after
 its timing step, when its copy of `scripts/pnr.sh` was edited under it, so its
 row was printed by `scripts/pnr_report.py build/pnr/cfec_combiner`. The
-combiner and the scheduler were laid out from the RTL of commit 56e9c54.
+combiner was laid out from the RTL of commit 56e9c54.
 We run two layouts at a time beside other builds, so the run times are those
 of a loaded machine (load average 20 to 48). The flow takes four threads by
 default, and `PNR_THREADS` lowers that when layouts share the machine. The
-combiner ran with four and the scheduler with two. The hold buffer
+combiner ran with four. The hold buffer
 (`cfec_ram_1r1w`) was laid out with two threads from the RTL of this release,
 beside syntheses and test builds at a load average of 10 to 30, with the
 earlier minimum input delay of 250 ps. Its run was the first to write the
-clock latency reports, from which the SDC now takes 75 ps. The scheduler
-has changed since its layout (registered clock-gate enables and forced
-shifts), so its row is for the earlier RTL.
+clock latency reports, from which the SDC now takes 75 ps. The scheduler,
+the deframer and the interleaver were laid out with two threads each, with
+the 75 ps minimum input delay and the RTL of this release, two at a time on
+two cores beside test builds and syntheses.
 
 The scheduler's worst setup path at both corners runs straight from an input
 to an output (`store_control.zero` to `issue.bank_read`). It meets the 40
@@ -542,9 +545,6 @@ cleared it in the first stubborn-tile iteration, after 71 minutes in all.
 
 The blocks not yet in the table stand as follows:
 
-- `cfec_deframer` and `cfec_interleaver` (RTL of 56e9c54) were in the third
-  iteration of detailed routing, with 76 and 65 violations open, when they
-  were stopped after 49 and 34 minutes.
 - `cfec_tracker` was stopped in global placement after 31 minutes, because
   its detailed routing had taken 8.3 GB in the earlier run while less than
   5 GB of memory was free. Its earlier run had reached detailed routing.
@@ -567,7 +567,7 @@ The blocks not yet in the table stand as follows:
 | Full-size top timing | the fourth attempt at `make synth SYN_BUILD=full SYN_TOP=cfec_top` ran to the end on the RTL before the flips were registered by slot and the store took its same-clock commits after the selects (3,772,149 cells, 1:09:57 and 9.7 GB). Its worst register path, -8,275.8 ps at WC and -2,178.4 ps at BC with ideal clocks and no buffering, ends at a window slot's flip states through one OR5 that drives 2,080 loads (Full-size top). That net is gone in this release, and the full-size window slot meets timing from its flip ports (+1,108.6 ps at WC), but the whole full-size top of this release has not been synthesized, so the paths between its units are not timed at full size. The named paths of the fourth attempt were lost to the out-of-memory killer. The flip path has had two restructurings (the tile decode moved into each slot, then the flips registered by slot), and the second is measured at unit level only. A whole-top run takes about 1.5 hours with its timing and needs 10 GB or more beside the test builds. |
 | Reduced top hold at BC with ideal clocks | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` on this release meets setup from register to register at both corners (+545.1 ps at WC, +1,554.1 ps at BC, from the arbiter's `commit_base` into the window's flip states), but its hold slack with ideal clocks is -11.9 ps at BC (+37.9 ps at WC), which placement and the clock tree have not yet been given the chance to repair. Paths from the resets are left out, because the resets are unbuffered until placement. The named path from the commit registers to the store's zero flags found no cells by its name pattern. |
 | Commit arbiter at full size | the budget scan has a pipeline stage of its own (Arbitration in the specification). `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` on the two-stage arbiter gave +114.3 ps at WC from register to register, against -341.7 ps before. The arbiter now also decodes the flip ports by window slot in its select stage and registers them, which adds a 32-flip OR per port and a 5-way slot merge after the same-slot rule. At N = 32 this costs about 313 ps (`make synth SYN_BUILD=reduced SYN_TOP=cfec_commit_arbiter`, +1,450.2 ps at WC from register to register), and the full-size arbiter has not been synthesized since, so its select stage is the main open timing risk at full size. |
-| Layout of the reduced build not finished | the engine bank, the aligner, the output stage, the combiner, the scheduler and the window's hold buffer (`cfec_ram_1r1w`) are laid out clean (Layout), all with the earlier minimum input delay of 250 ps, and the scheduler, combiner, aligner and engine bank have changed since. The deframer and the interleaver were stopped in detailed routing and the tracker in global placement. The window slot was last stopped in detailed routing on one stubborn violation, and the crossbar has not been run since its pin placement failed. The commit arbiter, the registers, the deskew, the store slot and the hard-decision stripe (`cfec_ram_1p`, whose run was stopped unfinished to leave the machine to the checks) have not been laid out, and about 7,900 cells of the window have no block. |
+| Layout of the reduced build not finished | the engine bank, the aligner, the output stage, the combiner, the scheduler, the deframer, the interleaver and the window's hold buffer (`cfec_ram_1r1w`) are laid out clean (Layout). The scheduler, the deframer and the interleaver were laid out with the 75 ps minimum input delay, the others with the earlier 250 ps, and the combiner, aligner and engine bank have changed since their layouts. The tracker was stopped in global placement in an earlier run, and the window slot was last stopped in detailed routing on one stubborn violation. The crossbar has not been run since its pin placement failed, and it no longer carries the flips. The commit arbiter, the registers, the deskew, the store slot, the store's new bypass (`cfec_synd_store_bypass`) and the hard-decision stripe (`cfec_ram_1p`) have not been laid out, and about 7,900 cells of the window have no block. |
 | Window and store remainders not laid out | the window's own logic (61,194 cells) and the store's own logic (6,196 cells) sit in the window and store modules beside their slots. In the window about 53,200 of them are the eight hard-decision stripes and the hold buffer, which at N = 32 are flop arrays behind the RAM wrappers and can be named as blocks (`cfec_ram_1p`, `cfec_ram_1r1w`). They have been synthesized as such and meet timing, but their layouts have not been run. The other 7,900 or so cells of the window, and in the store the fill contributions, the store decode and the bank read selects, need modules of their own to be laid out. |
 | Port budgets between units | every block is timed with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The flips now leave the arbiter's registers merged by slot and reach the slots without the crossbar, and the store's commit ports reach its entries and its bypass from the arbiter's commit port logic, so both paths are bounded by registers at each end. The path from the arbiter's commit registers through the commit port logic into the store has not been timed end to end at full size. The minimum input delay is 75 ps, the smallest clock insertion delay at BC that a layout has measured (`cfec_ram_1r1w`, whose `final_clock_latency_BC.rpt` gives 75.0 to 95.2 ps). Every layout in the Layout table was made with the earlier 250 ps, so their input hold paths have not been checked at 75 ps. The outputs keep a minimum delay of -10 ps. |
 | CI time on two cores | `taskset -c 0,1 .ci/run` passed in 1 h 27 min 3 s on a clean clone with an empty home and compiler cache, within the aim of 100 minutes. The run was not alone on the machine: a full-size synthesis ran on two other cores and test builds on the remaining four (load average 17 to 27), so memory bandwidth and the page cache were shared, and `make test` was given 8 GB because `make elab` ran beside it. On eight cores the CI that landed the previous version took 36 min 27 s, against the aim of about 30 minutes. Both figures are for the version before this release's test changes (five N = 32 top-level cases of about 5 s each were added since). Verilator's hierarchical blocks were tried for the window slot, store slot and engine (the engine bank is refused because of its modport ports) and cut the N = 32 decoder's C++ from 42 to 23 MB, but they are not used, because their builds warn and report a false combinational loop and no test has run on them. |
