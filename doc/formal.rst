@@ -179,7 +179,9 @@ Not covered
 - The reliability marks, the hard-decision SRAM, the hold buffer and the drain
   are outside the properties and are removed before the proof.
 - The touched flags, the read registers and the zero flags of the store are
-  not checked.
+  not checked. The read registers are checked in simulation
+  (``a_read_matches_entry``), with the same-clock commits that the bypass
+  adds after the selects.
 - The harness replaces the scheduler and the arbiter, so their own mapping,
   the stale-drop rule and the budget are not part of this proof. Only their
   guarantee that no bit is flipped twice in one slot is assumed here, and
@@ -526,7 +528,9 @@ Not covered by the new proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - The flip order proof leaves out the window, the engines and the scheduler.
-  Free bank reads and free candidates stand for them.
+  Free bank reads and free candidates stand for them. The flips that the
+  window takes merged by slot are checked against the flat ports in
+  simulation only (``a_slot_view_matches_ports``).
 - The output stage proof does not check ``tkeep`` or the drop counts, and it
   does not show that an owed closing beat is ever sent while ``tready`` stays
   low, which no bound can.
