@@ -248,7 +248,8 @@ choices took 69 seconds), and the earlier run took about 18 minutes per slot.
 
 | Run | Cells | Memory macros | Worst setup slack WC / BC | Time / peak memory |
 |---|---|---|---|---|
-| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top`, this release | 528,963 | 6 fakeregfile_128x64 | +545.1 / +1,554.1 ps | 39:50 / 1.6 GB |
+| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top`, this release | 556,001 | 6 fakeregfile_128x64 | +898.0 / +1,720.9 ps | 12:17 / 1.6 GB |
+| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top`, before the flips were registered by slot and the store bypass | 528,963 | 6 fakeregfile_128x64 | +545.1 / +1,554.1 ps | 39:50 / 1.6 GB |
 | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top`, before the registered zero test | 507,991 | 6 fakeregfile_128x64 | -34.2 / +1,279.8 ps | 31:00 / 1.5 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_top`, fourth attempt, RTL of the registered zero test, the budget stage and the flush, before the flips were registered by slot and the store bypass | 3,772,149 | 8 fakeram7_64x256, 69 fakeregfile_128x64, 16 fakeregfile_64x64 | -8,275.8 / -2,178.4 ps from register to register | 1:09:57 / 9.7 GB |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_top`, third attempt, RTL before the registered zero test, the budget stage and the flush | 3,741,400 | 8 fakeram7_64x256, 69 fakeregfile_128x64, 16 fakeregfile_64x64 | -8,417.4 / -2,272.8 ps from register to register | 3:22:02 / 9.8 GB |
@@ -386,36 +387,36 @@ their slices as ports, so identical copies merge before mapping, but that
 change came after the third attempt started.
 
 Cells per unit in the reduced top of this release (`make synth
-SYN_BUILD=reduced SYN_TOP=cfec_top`, 528,963 cells):
+SYN_BUILD=reduced SYN_TOP=cfec_top`, 556,001 cells):
 
 | Unit | Instances | Cells each | Cells |
 |---|---|---|---|
-| `cfec_synd_store` | 1 | 194,497 | 194,497 |
-| `cfec_synd_store_slot` | 8 | 23,431 | 187,448 |
-| `cfec_window` | 1 | 164,337 | 164,337 |
-| `cfec_synd_store_entry` | 256 | 528 | 135,168 |
-| `cfec_window_slot` | 8 | 10,660 | 85,280 |
-| `cfec_ram_1p` | 8 | 5,281 | 42,248 |
-| `cfec_tracker` | 1 | 38,876 | 38,876 |
-| `cfec_engine_bank` | 5 | 7,304 | 36,520 |
-| `cfec_window_flip_row` | 256 | 135 | 34,560 |
-| `cfec_commit_arbiter` | 1 | 27,213 | 27,213 |
-| `cfec_bdd_engine` | 20 | 1,128 | 22,560 |
-| `cfec_aligner` | 4 | 5,330 | 21,320 |
-| `cfec_window_xbar` | 1 | 17,869 | 17,869 |
-| `cfec_regs` | 1 | 15,561 | 15,561 |
-| `cfec_arbiter_commit_ports` | 10 | 1,339 | 13,390 |
+| `cfec_synd_store` | 1 | 213,579 | 213,579 |
+| `cfec_synd_store_slot` | 8 | 22,986 | 183,888 |
+| `cfec_window` | 1 | 153,065 | 153,065 |
+| `cfec_synd_store_entry` | 256 | 514 | 131,584 |
+| `cfec_window_slot` | 8 | 10,352 | 82,816 |
+| `cfec_commit_arbiter` | 1 | 45,582 | 45,582 |
+| `cfec_ram_1p` | 8 | 5,296 | 42,368 |
+| `cfec_tracker` | 1 | 39,166 | 39,166 |
+| `cfec_engine_bank` | 5 | 7,476 | 37,380 |
+| `cfec_window_flip_row` | 256 | 100 | 25,600 |
+| `cfec_bdd_engine` | 20 | 1,171 | 23,420 |
+| `cfec_synd_store_bypass` | 5 | 4,509 | 22,545 |
+| `cfec_aligner` | 4 | 5,332 | 21,328 |
+| `cfec_regs` | 1 | 15,461 | 15,461 |
+| `cfec_arbiter_commit_ports` | 10 | 1,383 | 13,831 |
 | `cfec_ram_1r1w` | 6 | 1,834 | 11,005 |
 | `cfec_combiner` | 4 | 2,652 | 10,608 |
 | `cfec_deskew` | 1 | 10,370 | 10,370 |
 | `cfec_window_select` | 10 | 880 | 8,800 |
 | `cfec_deskew_read` | 1 | 5,270 | 5,270 |
-| `cfec_deframer` | 1 | 5,208 | 5,208 |
+| `cfec_deframer` | 1 | 5,014 | 5,014 |
 | `cfec_interleaver` | 1 | 2,568 | 2,568 |
 | `cfec_sched` | 1 | 893 | 893 |
 
-Some rows are part of a row above them: the store slots and entries of the
-store, the window slots, hard-decision RAMs, flip rows and crossbar of the
+Some rows are part of a row above them: the store slots, entries and bypasses
+of the store, the window slots, hard-decision RAMs and flip rows of the
 window, and the engines of the banks. Modules under 1,000 gate
 equivalents are flattened into their parents, so the decoder, the output
 stage and the arbiter's budget scan have no row of their own.
@@ -428,29 +429,30 @@ from any start, so their worst start is the unbuffered `rst_n`.
 
 | Path | Endpoints | Slack WC / BC | Worst start |
 |---|---|---|---|
-| Commit registers to the store zero flags | zero-flag registers | no cells matched the name pattern | |
-| Bank clock-gate enables | gate enables of the five banks | -348.1 / +812.7 ps | `rst_n` |
-| Scheduler gating state | `gated` | -267.8 / +831.3 ps | `rst_n` |
-| Store read selects | `read_syndromes` | +729.9 / +1,646.1 ps | the arbiter's `commit_base` |
+| Commit registers to the store zero flags | zero-flag registers | no path between the name patterns | |
+| Bank clock-gate enables | gate enables of the five banks | -342.5 / +814.9 ps | `rst_n` |
+| Scheduler gating state | `gated` | -262.5 / +833.4 ps | `rst_n` |
+| Store read selects | `read_syndromes` | +948.7 / +1,746.8 ps | the arbiter's `commit_base` |
 | Arbiter budget stage | `select_admitted` | +2,228.1 / +2,343.3 ps | the arbiter's `budget_early_stale` |
-| Arbiter select loop | `committed` | +1,949.1 / +2,211.9 ps | the arbiter's `committed` |
-| Deframer payload shift | `packed_bits` | +1,705.5 / +2,086.4 ps | the window's drain group |
-| `enh_strobe` to the quantizer set loads | tracker thresholds | +1,299.2 / +1,511.6 ps | `enh_strobe` |
+| Arbiter select loop | `committed` | +1,899.7 / +2,186.3 ps | the arbiter's `committed` |
+| Arbiter to window flip states | flip states of the window slots | +1,897.6 / +2,182.6 ps | the arbiter's `commit.own_tile` |
+| Arbiter select to the slot flip registers | the arbiter's per-slot flip valids | +1,580.8 / +2,028.9 ps | the arbiter's `committed` |
+| Deframer payload shift | `packed_bits` | +1,690.5 / +2,082.0 ps | the window's drain group |
+| `enh_strobe` to the quantizer set loads | tracker thresholds | +1,305.9 / +1,514.0 ps | `enh_strobe` |
 
-The worst register path of the earlier run (-34.2 ps at WC) ran from the
-arbiter's `commit_base` through the store's zero flags and the scheduler's
+The two store unit paths of `syn/report_paths.tcl` match no cells in the top,
+because they name the store's own ports. The worst register path of this
+release (+898.0 ps at WC) runs from the arbiter's `commit_base` into the
+touched flags of a store entry, and at BC (+1,720.9 ps) into an entry's
+syndrome.
+
+Two runs before this one, the worst register path (-34.2 ps at WC) ran from
+the arbiter's `commit_base` through the store's zero flags and the scheduler's
 gating into the `touched` flags of the store entries. With the zero flags
-registered from the registered entries it is gone, and the worst register
-path (+545.1 ps at WC) now runs from `commit_base` into the window's flip
-states.
-
-The path from the arbiter's `pending` flag into the window flip states used
-to be the worst (-1,414.9 ps at WC), because one flip-tile select in the
-crossbar drove the 1,184 flip-state loads of all eight slots. Each window slot
-now decodes the tile from its own flip ports, so one gate drives the 148 loads
-of one slot. The flip states take the same value at every clock as before. The path
-has +568.4 ps at WC and +1,557.7 ps at BC, read with `report_checks` from
-`pending` to the flip states on the netlist of the same run.
+registered from the registered entries it was gone, and the worst register
+path of the next run (+545.1 ps at WC) ran from `commit_base` into the window's
+flip states. The flips now leave the arbiter registered by slot, so that path
+starts at the arbiter's per-slot registers (+1,897.6 ps at WC).
 
 ## Layout
 
