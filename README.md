@@ -567,7 +567,7 @@ The blocks not yet in the table stand as follows:
 | Item | Reason |
 |---|---|
 | Full-size top timing | the fourth attempt at `make synth SYN_BUILD=full SYN_TOP=cfec_top` ran to the end on the RTL before the flips were registered by slot and the store took its same-clock commits after the selects (3,772,149 cells, 1:09:57 and 9.7 GB). Its worst register path, -8,275.8 ps at WC and -2,178.4 ps at BC with ideal clocks and no buffering, ends at a window slot's flip states through one OR5 that drives 2,080 loads (Full-size top). That net is gone in this release, and the full-size window slot meets timing from its flip ports (+1,108.6 ps at WC), but the whole full-size top of this release has not been synthesized, so the paths between its units are not timed at full size. The named paths of the fourth attempt were lost to the out-of-memory killer. The flip path has had two restructurings (the tile decode moved into each slot, then the flips registered by slot), and the second is measured at unit level only. A whole-top run takes about 1.5 hours with its timing and needs 10 GB or more beside the test builds. |
-| Reduced top hold at BC with ideal clocks | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` on this release meets setup from register to register at both corners (+545.1 ps at WC, +1,554.1 ps at BC, from the arbiter's `commit_base` into the window's flip states), but its hold slack with ideal clocks is -11.9 ps at BC (+37.9 ps at WC), which placement and the clock tree have not yet been given the chance to repair. Paths from the resets are left out, because the resets are unbuffered until placement. The named path from the commit registers to the store's zero flags found no cells by its name pattern. |
+| Reduced top hold at BC with ideal clocks | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` on this release meets setup from register to register at both corners (+898.0 ps at WC, +1,720.9 ps at BC), but its hold slack with ideal clocks is -11.9 ps at BC (+37.9 ps at WC), which placement and the clock tree have not yet been given the chance to repair. Paths from the resets are left out, because the resets are unbuffered until placement (-784.7 ps at WC from `rst_n`). The named path from the commit registers to the store's zero flags finds no path between its name patterns. |
 | Commit arbiter at full size | the budget scan has a pipeline stage of its own (Arbitration in the specification). `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` on the two-stage arbiter gave +114.3 ps at WC from register to register, against -341.7 ps before. The arbiter now also decodes the flip ports by window slot in its select stage and registers them, which adds a 32-flip OR per port and a 5-way slot merge after the same-slot rule. At N = 32 this costs about 313 ps (`make synth SYN_BUILD=reduced SYN_TOP=cfec_commit_arbiter`, +1,450.2 ps at WC from register to register), and the full-size arbiter has not been synthesized since, so its select stage is the main open timing risk at full size. |
 | Layout of the reduced build not finished | the engine bank, the aligner, the output stage, the combiner, the scheduler, the deframer, the interleaver and the window's hold buffer (`cfec_ram_1r1w`) are laid out clean (Layout). The scheduler, the deframer and the interleaver were laid out with the 75 ps minimum input delay, the others with the earlier 250 ps, and the combiner, aligner and engine bank have changed since their layouts. The tracker was stopped in global placement in an earlier run, and the window slot was last stopped in detailed routing on one stubborn violation. The crossbar has not been run since its pin placement failed, and it no longer carries the flips. The commit arbiter, the registers, the deskew, the store slot, the store's new bypass (`cfec_synd_store_bypass`) and the hard-decision stripe (`cfec_ram_1p`) have not been laid out, and about 7,900 cells of the window have no block. |
 | Window and store remainders not laid out | the window's own logic (61,194 cells) and the store's own logic (6,196 cells) sit in the window and store modules beside their slots. In the window about 53,200 of them are the eight hard-decision stripes and the hold buffer, which at N = 32 are flop arrays behind the RAM wrappers and can be named as blocks (`cfec_ram_1p`, `cfec_ram_1r1w`). They have been synthesized as such and meet timing, but their layouts have not been run. The other 7,900 or so cells of the window, and in the store the fill contributions, the store decode and the bank read selects, need modules of their own to be laid out. |
