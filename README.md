@@ -182,7 +182,7 @@ not checked.
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit and top-level tests in `dv/tests.list` | 114 passed and 7 known issues (the six apply-boundary cases and `presetn` at a load, Known issues) in `make test` on eight cores: one whole run, then the top-level and model cases again after the last change to the front-end model. `code_galois` needs the Python packages that `.ci/run` installs and was run apart in such an environment | `make test` |
+| Unit and top-level tests in `dv/tests.list` | 126 passed, none failed and no known issues, in `make test` within `.ci/run` on a clean clone of this release (six cores, 2,035 s) | `make test` |
 | Full-size decoder smoke case with errors (`decoder_smoke_errors_n128`) | passed in the last full `make test` before it moved out of CI, on the earlier compile flags | `make test-full` |
 | Decoder against the C model, bit for bit, N = 32 and 128 | passes, including the review cases, idle clocks near every shift (`decoder_idle_n32`), a late crossing commit into the retiring pair (`decoder_late_n32`) and a flush with forced shifts (`decoder_flush_n32`) | `make test` (`decoder_*`) |
 | Commit arbiter against a slot-by-slot reference of Arbitration rules 1 to 5, N = 32 | passes, with early and late stale drops (also after a shift), the budget and same-slot drops | `make test` (`arbiter_n32`) |
@@ -193,7 +193,7 @@ not checked.
 | Drain starts a fixed 15 clocks (RETIRE_SLOT + 2) after each completing write or forced shift, scheduler at N = 32, with free zero flags, gating, early end, flush strobes and marks; also 16 consecutive slots per interval, the forced-shift rule, a clock-gate enable that leads the read, and a flagged block before an empty or start-marked slot | proved by abc pdr | `make formal` |
 | Output stage at N = 8: beats written and dropped by the specification's rules, passed once and in order, one `tlast` per frame, through backpressure, truncation and both resets | proved by k-induction (depth 5) | `make formal` |
 | No position flipped twice by overlapping decodes or by two ports in one clock, commit arbiter and syndrome store at N = 16 | proved by k-induction (depth 3, bitwuzla) with invariants that every decode in flight carries the stale mark that drops it; the harness also runs in Verilator with random inputs (`flip_order_n16`) | `make formal`, `make test` |
-| Line, branch and cover-point coverage of the N = 32 and unit runs | 500 of 501 lines and 780 of 783 branches, and all 85 planned cover points hit, with `c_budget_drop` excluded with its reason (Known issues). Every waiver names the text of the lines it waives, and a waiver whose text has moved fails the target | `make coverage` |
+| Line, branch and cover-point coverage of the N = 32 and unit runs | 519 of 520 lines and 801 of 804 branches, and all 85 planned cover points hit, with `c_budget_drop` excluded with its reason (Known issues). Every waiver names the text of the lines it waives, and a waiver whose text has moved fails the target | `make coverage` |
 | Mutants, 30 deliberate test bugs in `mutants/ci.list` (m05, m11, m23 and m31 to m35 dropped, m36 to m38 drawn) | 29 passed in `make mutants` on this release: 28 killed by their tests, m14 proved equivalent with eqy (`mutants/m14.eqy`), and m16 waived (Known issues) | `make mutants` |
 | Synthesized output stage (N = 32) started from X in Icarus: both resets low for 16 clocks with idle inputs, then tvalid, tlast, tuser, tkeep and the status outputs must be 0 or 1 on each of the 256 clocks from the release | passes from the first clock after the release | `make gate GATE_TOP=cfec_output_stage` |
 | Synthesized reduced top started from X in Icarus, same reset sequence, with pready, pslverr and irq also checked | passes from the first clock after the release, on a netlist made after the output register's flags were reset (4 min 20 s, 5.0 GB). A netlist made before that fix fails with tlast and tuser unknown on all 256 clocks, as it should | `make gate` |
