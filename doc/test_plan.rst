@@ -657,8 +657,8 @@ reaches 100% of its points except these:
      - Line points hit
      - Branch points hit
    * - ``front/cfec_aligner.sv``
-     - 37 of 37 (100%)
-     - 73 of 74 (99%)
+     - 38 of 38 (100%)
+     - 74 of 75 (99%)
    * - ``front/cfec_deskew_lane.sv``
      - 8 of 8 (100%)
      - 16 of 17 (94%)
@@ -666,8 +666,8 @@ reaches 100% of its points except these:
      - 52 of 53 (98%)
      - 120 of 121 (99%)
    * - Total
-     - 500 of 501 (99.8%)
-     - 780 of 783 (99.6%)
+     - 519 of 520 (99.8%)
+     - 801 of 804 (99.6%)
 
 The points still missed in the deskew are the age saturation of a deskew lane
 and the arm of the read side for a lane one frame ahead of it. In the aligner
