@@ -196,8 +196,8 @@ not checked.
 | Line, branch and cover-point coverage of the N = 32 and unit runs | 519 of 520 lines and 801 of 804 branches, and all 85 planned cover points hit, with `c_budget_drop` excluded with its reason (Known issues). Every waiver names the text of the lines it waives, and a waiver whose text has moved fails the target | `make coverage` |
 | Mutants, 30 deliberate test bugs in `mutants/ci.list` (m05, m11, m23 and m31 to m35 dropped, m36 to m38 drawn) | 29 passed in `make mutants` on this release: 28 killed by their tests, m14 proved equivalent with eqy (`mutants/m14.eqy`), and m16 waived (Known issues) | `make mutants` |
 | Synthesized output stage (N = 32) started from X in Icarus: both resets low for 16 clocks with idle inputs, then tvalid, tlast, tuser, tkeep and the status outputs must be 0 or 1 on each of the 256 clocks from the release | passes from the first clock after the release | `make gate GATE_TOP=cfec_output_stage` |
-| Synthesized reduced top started from X in Icarus, same reset sequence, with pready, pslverr and irq also checked | passes from the first clock after the release, on a netlist made after the output register's flags were reset (4 min 20 s, 5.0 GB). A netlist made before that fix fails with tlast and tuser unknown on all 256 clocks, as it should | `make gate` |
-| Synthesized reduced top against the C model in Verilator, with the top-level testbench on `qpsk_noisy_n32` (seed 2) and without its decoder probes | passes, 48 frames and 2,755 beats bit for bit, at most 169 clocks of latency. The build took 23 minutes at 6.5 GB peak on two jobs (Verilator 12 minutes at 6.3 GB, the C++ 10 minutes, the run 1 minute) | `make gate` |
+| Synthesized reduced top started from X in Icarus, same reset sequence, with pready, pslverr and irq also checked | passes from the first clock after the release, on the netlist of this release (`make synth SYN_BUILD=reduced SYN_TOP=cfec_top`, 556,001 cells). A netlist made before the output register's flags were reset failed with tlast and tuser unknown on all 256 clocks, as it should | `make gate` |
+| Synthesized reduced top against the C model in Verilator, with the top-level testbench on `qpsk_noisy_n32` (seed 2) and without its decoder probes | passes on the netlist of this release, 48 frames and 2,755 beats bit for bit, at most 172 clocks of latency. The build and run took about 25 minutes on two cores beside a CI run | `make gate` |
 
 The proof times are given in Formal proofs, and `make formal` prints the
 time of each task.
@@ -213,10 +213,8 @@ testbench then runs that netlist in place of the RTL. Gate and DFG merging are
 turned off in that build, because they fold the crossbar's wide OR trees into
 single expressions, and gcc took over 8 GB on one such file at `-O0`. Either
 check fails the target when a tool, the netlist or its PASS line is missing.
-The results above are for the netlist synthesized after the flip tile was
-decoded in each window slot and before the store's port select and tile
-gating were restructured (507,991 cells in 38 distinct modules), and the
-failing reset run is for the one before the output fix. `make gate` is not
+The results above are for the reduced netlist of this release, and the
+failing reset run is for an earlier one, before the output fix. `make gate` is not
 part of CI.
 
 ## Synthesis
