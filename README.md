@@ -557,7 +557,9 @@ The blocks not yet in the table stand as follows:
 - `cfec_ram_1p` in the window's shape is synthesized and meets setup and hold
   at both corners (`make synth`), and its layout was stopped unfinished when this
   release was made.
-- `cfec_commit_arbiter`, `cfec_regs`, `cfec_deskew` and `cfec_synd_store_slot`
+- `cfec_regs` and `cfec_deskew` were in detailed routing, with the 75 ps
+  minimum input delay and the RTL of this release, when this release was made.
+- `cfec_commit_arbiter`, `cfec_synd_store_slot` and `cfec_synd_store_bypass`
   have not been run.
 
 ## Known issues
@@ -568,7 +570,7 @@ The blocks not yet in the table stand as follows:
 | Reduced top hold at BC with ideal clocks | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` on this release meets setup from register to register at both corners (+898.0 ps at WC, +1,720.9 ps at BC), but its hold slack with ideal clocks is -11.9 ps at BC (+37.9 ps at WC), which placement and the clock tree have not yet been given the chance to repair. Paths from the resets are left out, because the resets are unbuffered until placement (-784.7 ps at WC from `rst_n`). The named path from the commit registers to the store's zero flags finds no path between its name patterns. |
 | Commit arbiter at full size | the budget scan has a pipeline stage of its own (Arbitration in the specification). `make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter` on the two-stage arbiter gave +114.3 ps at WC from register to register, against -341.7 ps before. The arbiter now also decodes the flip ports by window slot in its select stage and registers them, which adds a 32-flip OR per port and a 5-way slot merge after the same-slot rule. At N = 32 this costs about 313 ps (`make synth SYN_BUILD=reduced SYN_TOP=cfec_commit_arbiter`, +1,450.2 ps at WC from register to register), and the full-size arbiter has not been synthesized since, so its select stage is the main open timing risk at full size. |
 | Layout of the reduced build not finished | the engine bank, the aligner, the output stage, the combiner, the scheduler, the deframer, the interleaver and the window's hold buffer (`cfec_ram_1r1w`) are laid out clean (Layout). The scheduler, the deframer and the interleaver were laid out with the 75 ps minimum input delay, the others with the earlier 250 ps, and the combiner, aligner and engine bank have changed since their layouts. The tracker was stopped in global placement in an earlier run, and the window slot was last stopped in detailed routing on one stubborn violation. The crossbar has not been run since its pin placement failed, and it no longer carries the flips. The commit arbiter, the registers, the deskew, the store slot, the store's new bypass (`cfec_synd_store_bypass`) and the hard-decision stripe (`cfec_ram_1p`) have not been laid out, and about 7,900 cells of the window have no block. |
-| Window and store remainders not laid out | the window's own logic (61,194 cells) and the store's own logic (6,196 cells) sit in the window and store modules beside their slots. In the window about 53,200 of them are the eight hard-decision stripes and the hold buffer, which at N = 32 are flop arrays behind the RAM wrappers and can be named as blocks (`cfec_ram_1p`, `cfec_ram_1r1w`). They have been synthesized as such and meet timing, but their layouts have not been run. The other 7,900 or so cells of the window, and in the store the fill contributions, the store decode and the bank read selects, need modules of their own to be laid out. |
+| Window and store remainders not laid out | the window's own logic (61,194 cells) and the store's own logic sit in the window and store modules beside their slots. In the window about 53,200 of them are the eight hard-decision stripes and the hold buffer, which at N = 32 are flop arrays behind the RAM wrappers and can be named as blocks (`cfec_ram_1p`, `cfec_ram_1r1w`). They have been synthesized as such and meet timing, but their layouts have not been run. The other 7,900 or so cells of the window, and in the store the fill contributions and the store decode, need modules of their own to be laid out. The store's same-clock commits for the bank reads are now a module of their own (`cfec_synd_store_bypass`), which has not been laid out. |
 | Port budgets between units | every block is timed with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The flips now leave the arbiter's registers merged by slot and reach the slots without the crossbar, and the store's commit ports reach its entries and its bypass from the arbiter's commit port logic, so both paths are bounded by registers at each end. The path from the arbiter's commit registers through the commit port logic into the store has not been timed end to end at full size. The minimum input delay is 75 ps, the smallest clock insertion delay at BC that a layout has measured (`cfec_ram_1r1w`, whose `final_clock_latency_BC.rpt` gives 75.0 to 95.2 ps). Every layout in the Layout table was made with the earlier 250 ps, so their input hold paths have not been checked at 75 ps. The outputs keep a minimum delay of -10 ps. |
 | CI time on two cores | `taskset -c 0,1 .ci/run` passed in 1 h 27 min 3 s on a clean clone with an empty home and compiler cache, within the aim of 100 minutes. The run was not alone on the machine: a full-size synthesis ran on two other cores and test builds on the remaining four (load average 17 to 27), so memory bandwidth and the page cache were shared, and `make test` was given 8 GB because `make elab` ran beside it. On eight cores the CI that landed the previous version took 36 min 27 s, against the aim of about 30 minutes. Both figures are for the version before this release's test changes (five N = 32 top-level cases of about 5 s each were added since). Verilator's hierarchical blocks were tried for the window slot, store slot and engine (the engine bank is refused because of its modport ports) and cut the N = 32 decoder's C++ from 42 to 23 MB, but they are not used, because their builds warn and report a false combinational loop and no test has run on them. |
 | Excluded cover point | `c_budget_drop` cannot be reached at N = 32, where a bank has four lanes of at most two flips against a budget of 8. The full-size decoder cases reach it but are built without coverage, and an instrumented arbiter test at N = 128 did not finish compiling in 45 minutes. It is excluded in `dv/coverage_waivers.txt` with this reason, and `make coverage` prints it. Two new cover points are bound but not planned for the same kind of reason: `c_late_drop_after_budget_drop` needs a budget drop, and `c_report_with_last_clock` needs a resynchronization decided in the clock of the frame's last data clock, which the 16 overhead clocks of an N = 32 frame never allow. |
