@@ -106,6 +106,7 @@ yet because the tests have not been run on such a build.
 | `.ci/run` on a clean clone with an empty home and compiler cache, all six targets, with the apply cases | 8 | 5 to 8, nothing beside it | 30 min 21 s | 10,332 s |
 | `.ci/run` in the CI that landed the previous version, on this 8-core machine with nothing beside it | 8 | | 36 min 27 s | |
 | `taskset -c 0,1 .ci/run` on a clean clone with an empty home and compiler cache, all six targets, the five full-size decoder cases left to `make test-full` | 2 | 17 to 27, with a full-size synthesis on two other cores and test builds on the remaining four | 1 h 27 min 3 s | |
+| `taskset -c 0-5 .ci/run` on a clean clone of this release with an empty home and compiler cache; `make coverage` failed on the aligner's waiver, whose line had moved, and passed on the same data once the waiver was moved with it | 6 | two layouts and a gate-level build on the same and the other two cores | 56 min 5 s | |
 
 In the last two-core run, `make lint` took about 17 minutes, `make test`
 52 minutes with `make elab` beside it (116 cases, 109 passed and the 7 known
