@@ -140,8 +140,8 @@ No store reads another, so each store's invariant is inductive on its own. The
 proof runs one task per store, each as its own SymbiYosys run with its own
 time limit of 600 s and no more at a time than there are cores, because eight
 small inductions finish in a few minutes where one induction over all 64
-entries gave no answer in eight. The clocked assertions sample one clock late, so depth 2 is a
-one-step induction of the sampled values.
+entries gave no answer in eight minutes. The clocked assertions sample one
+clock late, so depth 2 is a one-step induction of the sampled values.
 
 .. list-table::
    :header-rows: 1
@@ -155,7 +155,7 @@ one-step induction of the sampled values.
      - smtbmc bitwuzla
      - 2, induction
      - pass, unbounded
-     - 96 to 204 s a task in CI (Runs)
+     - 96 to 204 s a task (Runs)
    * - ``proof_n8`` in ``make test``, seed 1
      - Verilator
      - 40,000 clocks
@@ -233,9 +233,9 @@ store s (its row codeword) or entry c of store s+1 (its column codeword) for
 bit W[r][c] of slot s. Every commit that flips the bit also updates both
 codewords, except the discarded bank 0 crossing update into W0's row
 codeword. That store is the retiring store, and no decode of it is still in
-flight. So while the window of a
-watched flip is open, every decode of either codeword that was read in or
-before the slot in which the flip landed must carry the mark that drops it.
+flight. So while the window of a watched flip is open, every decode of either
+codeword that was read in or before the slot in which the flip landed must
+carry the mark that drops it.
 ``a_stale_marks`` states this stage by stage for a read k slots old, where
 the flip is a slots old:
 
@@ -298,7 +298,7 @@ stage names a store that no bank reads at that slot.
 The proof is a k-induction of depth 3 with smtbmc and bitwuzla. Every
 arbiter register that the harness assertions leave free is computed from
 constrained registers within the two slots before, so depth 3 closes. With
-yices the same induction gave no answer in 17 minutes on the loaded machine.
+yices the same induction gave no answer in 17 minutes on a loaded machine.
 A bounded proof was also tried, from ``rst_n`` with two slots of older reads
 before the first of the two decodes, which needs depth 28 to cover reads up
 to 11 slots apart. Its steps doubled in time from depth 14 on, so it was
@@ -478,8 +478,9 @@ work can still reach it.
 Faults planted in copies
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-We checked that each new proof can fail by planting one fault at a time in a
-copy of the RTL under ``build/`` and running the same proof on it.
+We checked that every proof other than the store invariant can fail by
+planting one fault at a time in a copy of the RTL under ``build/`` and running
+the same proof on it.
 
 .. list-table::
    :header-rows: 1
@@ -524,8 +525,8 @@ copy of the RTL under ``build/`` and running the same proof on it.
      - induction fails on ``a_stale_marks``, and ``flip_order_n16`` fails
        ``a_stale_marks`` at 94 ns
 
-Not covered by the new proofs
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Not covered by the other proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - The flip order proof leaves out the window, the engines and the scheduler.
   Free bank reads and free candidates stand for them. The flips that the
