@@ -197,8 +197,8 @@ The max-log LLR of a bit with sample y, per real dimension and noise variance
 σ², is taken as:
 
 - QPSK: L = 128·y/σ².
-- 16QAM b0: L = 64·y/σ² for |y| ≤ 64, and L = 128·(y - 32·sign(y))/σ² beyond.
-- 16QAM b1: L = 64·(64 - |y|)/σ².
+- 16QAM b0: L = 64·y/σ² for \|y\| ≤ 64, and L = 128·(y - 32·sign(y))/σ² beyond.
+- 16QAM b1: L = 64·(64 - \|y\|)/σ².
 
 The LLR thresholds are 4, 8 and 16. They are turned into amplitude thresholds
 once per group, so the combiner only compares. The top threshold sets the
@@ -224,11 +224,11 @@ computed by truncating shifts:
      - QPSK: σ²ₑ >> 3, 16QAM: σ²ₑ >> 2
      - v3 likewise from u3
 
-With a = |y| (a = 128 for y = -128):
+With a = \|y\| (a = 128 for y = -128):
 
 - QPSK bit: hard = (y < 0), magnitude = [a ≥ u1] + [a ≥ u2] + [a ≥ u3].
 - 16QAM b0: hard = (y < 0), magnitude = [a ≥ v1] + [a ≥ v2] + [a ≥ v3].
-- 16QAM b1: hard = (a ≥ 64), magnitude counts |a - 64| ≥ uk for k = 1, 2, 3.
+- 16QAM b1: hard = (a ≥ 64), magnitude counts \|a - 64\| ≥ uk for k = 1, 2, 3.
 
 A bit is reliable when its magnitude is at least ``REL_THR`` and ``REL_THR`` is
 not zero. An erased bit is never reliable.
@@ -311,7 +311,7 @@ recovers. The fault state reaches the samples through the quantizer set. A
 faulted core emits erased soft bits with the erasure mark.
 
 For the pre-FEC BER estimate, each tributary counts the sample values of its
-subset with |y| < ``BER_EDGE``, on every valid clock inside a group.
+subset with \|y\| < ``BER_EDGE``, on every valid clock inside a group.
 ``BER_SAMPLES`` counts the subset values of one tributary in the same clocks.
 The tracker runs on every core whatever ``CORE_EN`` says, and
 ``STATUS.CORE_FAULT`` and the ``CORE_FAULT`` interrupt are masked by
@@ -954,8 +954,8 @@ every transfer takes two clocks.
    * - 0x008
      - CTRL
      - WO
-     - [0] APPLY, [1] RESYNC, [2] SNAPSHOT, [3] SNAPSHOT_CLEAR; each is a
-       one-clock pulse, reads return zero
+     - [0] APPLY, [1] RESYNC, [2] SNAPSHOT, [3] SNAPSHOT_CLEAR. Each is a
+       one-clock pulse, and reads return zero.
    * - 0x00C
      - STATUS
      - RO
@@ -998,7 +998,7 @@ every transfer takes two clocks.
    * - 0x088
      - IRQ_STATUS
      - RW1C
-     - IRQ_RAW and IRQ_EN; writing a one clears that raw bit
+     - IRQ_RAW and IRQ_EN. Writing a one clears that raw bit.
    * - 0x100 to 0x1C7
      - counters
      - RO
@@ -1121,7 +1121,7 @@ Where requests meet
    * - Requests in one clock
      - Outcome
    * - APB write of a shadow field and the apply load
-     - the load takes the old value, the write lands in the shadow
+     - the load takes the old value, and the write lands in the shadow
    * - write-one-to-clear and a new event of one interrupt bit
      - the bit stays set
    * - counter snapshot-and-clear and an increment
@@ -1129,8 +1129,8 @@ Where requests meet
    * - several updates of one syndrome entry (own, crossing, fill)
      - all land, by XOR
    * - two flips of one bit
-     - cannot happen, see Arbitration rule 4
+     - cannot happen (Arbitration rule 4)
    * - fill of a slot and a flip of that slot
-     - cannot happen, a slot is filled only after its drain has read it
+     - cannot happen, because a slot is filled only after its drain has read it
    * - CTRL.RESYNC and an automatic resynchronization
      - one resynchronization
