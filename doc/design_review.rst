@@ -31,7 +31,14 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
      - Eight stores. The retiring store stays out of the rotation for one
        interval, is checked and cleared at the retirement slot (13), then
        becomes the column accumulator.
-     - ``decoder_noiseless_n32`` and ``decoder_noiseless_n128`` compare every drained row with the C model and require no flag after the start; the decoder checker recomputes every store entry (every clock at N = 32); the store invariant is proved at 8 by 8 (``make formal``)
+     - ``decoder_noiseless_n32`` and ``decoder_noiseless_n128`` send
+       back-to-back noiseless blocks, compare every drained row with the C
+       model and require no flag after the first block;
+       ``top_qpsk_noiseless_n32`` and ``top_qpsk_noiseless_n128`` compare every
+       beat and flag at the top with the model, but do not require zero flags
+       themselves; the decoder checker recomputes every store entry across
+       every shift (each clock at N = 32, one entry per store per clock at
+       N = 128); the store invariant is proved at 8 by 8 (``make formal``)
      - passes
    * - R2
      - Stale decodes flip one bit twice. A late crossing update lets a
@@ -41,8 +48,15 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
      - A decode is dropped when its entry is updated between its read and its
        commit, and the same-slot rule drops the newer bank's decode where two
        banks meet.
-     - ``decoder_review_n32`` and ``decoder_review_n128`` (late crossing update, three-error row); the decoder checker asserts that no position is flipped twice by decodes whose read-to-commit windows overlap
-     - passes
+     - ``decoder_review_n32`` and ``decoder_review_n128`` (a single error at
+       row 5, column 40, scaled at N = 32, and a row with three errors whose
+       columns hold no other error). Both blocks must leave unflagged and bit
+       for bit with the model, which drops the stale decode of each. The
+       decoder checker asserts that no position is flipped twice by decodes
+       whose read-to-commit windows overlap. No top-level directed case yet,
+       because the channel of the top-level testbench cannot place an error
+       at a chosen bit.
+     - unit cases pass; top-level case missing
    * - R3
      - Flips into W0 in its last interval go unchecked. A pair-0 decode
        completes four errors of W1's row by flipping two bits of W0, whose
@@ -59,7 +73,12 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
      - A locked lane that cannot be served while the spread is within the
        limit makes the deskew resynchronize behind it. Only a spread beyond
        the limit is an overflow.
-     - ``deskew_n32`` and ``deskew_n128`` (late lane at the limit in QPSK and 16QAM); ``top_qpsk_skew_limit_n128`` and ``top_qam16_skew_limit_n32`` at the top
+     - ``deskew_n32`` and ``deskew_n128`` (in QPSK a lane at the limit that
+       locks about two frames after the others, in 16QAM the latest lane at the
+       limit slipping and rejoining); ``top_qpsk_skew_limit_n32``,
+       ``top_qpsk_skew_limit_n128`` and ``top_qam16_skew_limit_n32`` at the
+       top, where the lagging lane's first alignment words are spoiled, so it
+       locks last after reset and the case requires a resynchronization
      - passes
    * - R5
      - Datapath reset cuts an output frame, and the sink appends the next frame
@@ -68,7 +87,14 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
      - The output stage belongs to presetn. An offered beat is held until
        accepted, and a frame left open is closed with a tlast beat carrying the
        truncation flag.
-     - ``output_n32`` and ``output_n128``; ``top_qpsk_rst_tready_n32`` and ``top_qpsk_resets_n32`` at the top
+     - ``output_n32`` and ``output_n128`` (``rst_n`` with ``tready`` low in
+       mid-frame, and a frame closed by the reset, both required by the
+       testbench). At the top, ``top_qpsk_rst_tready_n32`` pulses ``rst_n``
+       while ``tready`` is low in the middle of a frame at the port, and
+       ``top_qpsk_resets_n32`` leaves one frame to be closed by the reset.
+       Neither top-level case requires its event, so a change of timing can
+       lose it unnoticed. Every reset is followed by an access in its first
+       clock.
      - passes
    * - R6
      - The reduced build's window alone is about 80,000 cells, past the point
@@ -76,8 +102,10 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
      - serious
      - The window is one module per slot plus a rotation crossbar, and the
        layout takes the reduced build module by module where needed.
-     - ``make synth SYN_BUILD=reduced SYN_TOP=cfec_window``: 169,634 cells, 8 slots of 12,251 cells
-     - run, window above the estimate (known issue)
+     - ``make synth SYN_BUILD=reduced SYN_TOP=cfec_top`` with cells per
+       module: the window is 153,065 cells, with 8 slots of 10,352
+     - run; the window is about twice the estimate, and its slots and
+       crossbar are not yet laid out (known issue)
    * - R7
      - The proof build does not elaborate at N = 8, because a row needs 9
        parity bits in 8 columns.
@@ -91,24 +119,40 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        data clocks.
      - minor
      - Blocks start on row-write boundaries after the gearbox.
-     - ``interleaver_n32`` and ``interleaver_n128``; ``top_qpsk_three_core_n32`` and ``top_qam16_three_core_n32``
+     - ``interleaver_n32`` and ``interleaver_n128``;
+       ``top_qpsk_three_core_n32`` and ``top_qam16_three_core_n32``, and
+       ``top_qpsk_three_core_skew_limit_n128`` and
+       ``top_qam16_three_core_skew_limit_n128`` at full size, bit for bit with
+       the model
      - passes
    * - R9
      - With a budget of one flip per half, a decode needing two flips in one
        half never commits.
      - minor
      - COMMIT_BUDGET is at least 2, chosen by the sweep.
-     - ``make sweep``: with the two-stage budget, P = 2, 4, 8 and 16 are 0.289, 0.142, 0.056 and 0.001 dB above an unlimited budget with reliability marks (0.274, 0.145, 0.040 and 0.000 dB without)
-     - run; the rule now picks 16 where the marks are used, and the RTL keeps 8 (known issue)
+     - ``make sweep`` with the arguments of the budget run (Threshold sweep
+       in the test plan): P = 8 is 0.042 dB above an unlimited budget with
+       reliability marks and 0.043 dB without, each with a standard error of
+       0.002 dB. The default run gave 0.289 and 0.142 dB for P = 2 and 4 with
+       the marks.
+     - run; the rule picks 8, the value in the RTL
    * - R10
      - The next read of an entry clears a touched flag before a stale decode
        of that entry commits, when the read-to-commit depth (10 slots then,
        11 now) exceeds the read period (8 slots), so the second decode flips the corrected bit
        back.
      - serious
-     - No touched flag. Each decode in flight is stale once any update of its
-       entry lands between its read and its commit, and nothing clears that.
-     - ``decoder_review_n32`` and ``decoder_review_n128`` (an entry read again before its first decode commits)
+     - Each decode in flight is stale once any update of its entry lands
+       between its read and its commit. The touched flags answer for slots t
+       to t+8, with one flag per half of the interval so that the next read
+       does not clear it, and the arbiter checks the commits of slots t+9 and
+       t+10 itself (Arbitration rules 1 and 3).
+     - ``decoder_errors_n32``, ``decoder_long_n32`` and
+       ``decoder_late_n32``, where the model drops 1, 3 and 5 decodes for an
+       update in slot t+9 or t+10, bit for bit with the design;
+       ``arbiter_n32``, which fails unless such a drop has fired, one after a
+       shift included; the decoder checker's assertion that no position is
+       flipped twice. ``decoder_review_n32`` has no such drop.
      - passes
    * - R11
      - An apply or a resynchronization in mid-frame leaves frames of five or
@@ -118,9 +162,10 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
      - Apply and resynchronization take effect only at read-side frame
        boundaries, the read side never stops inside a frame, and the
        frame-start mark is carried through the window to the deframer.
-     - ``top_qpsk_mode_change_n32``, ``top_qpsk_mode_change_n128``
-     - passes; a boundary frame with ports skewed by part of a clock or with
-       idle clocks still differs from the model (known issue)
+     - ``top_qpsk_mode_change_n32`` and ``top_qpsk_mode_change_n128`` (an
+       apply in mid-frame); ``top_qpsk_resync_n128`` (a software
+       resynchronization requested in mid-frame)
+     - passes; the boundary frame with skewed ports or idle clocks is R22
    * - R12
      - The three-core map with the row counted within the block asks 1,032
        segments of one tributary per frame and 1,020 of another.
@@ -144,7 +189,10 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
      - serious
      - The read side also resynchronizes at a frame boundary when every usable
        lane is more than READ_MARGIN + 8 clocks ahead of it.
-     - ``deskew_n32`` and ``deskew_n128`` (slip and rejoin at an earlier skew triggers the lag resynchronization)
+     - ``deskew_n32`` and ``deskew_n128`` (in 16QAM the latest lane relocks
+       22 clocks earlier, and a lane slips and rejoins at an earlier skew,
+       and the resynchronizations must match the reference), with four cores
+       only
      - passes
    * - R15
      - The thresholds of a group are formed from the enhancement factor
@@ -202,7 +250,13 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        of the next block ends the flush. Roles, stores, the hard-decision
        preload and the drain follow one shift event, and every interval has
        16 consecutive slots, which the scheduler checker asserts.
-     - ``top_qpsk_three_core_resync_n128``; ``top_qpsk_resync_reset_after_n128`` and ``top_qpsk_resync_reset_before_n128`` (``rst_n`` a few clocks after and before the decision); ``decoder_flush_n32``; the scheduler proof (16 consecutive slots per interval, the forced-shift rule)
+     - ``top_qpsk_three_core_resync_n128`` with three cores;
+       ``top_qpsk_resync_n128`` and ``top_qpsk_slip_resync_noisy_n128`` with
+       four; ``top_qpsk_resync_reset_after_n128`` and
+       ``top_qpsk_resync_reset_before_n128`` (``rst_n`` 3 clocks after and
+       before the decision); ``decoder_flush_n32``; the scheduler checker in
+       every decoder and top-level case and its proof (16 consecutive slots
+       per interval, the forced-shift rule, no forced shift inside a block)
      - passes
    * - R19
      - The two one-clock moves stack. With the budget stage the last late
@@ -215,7 +269,10 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        budget stage, two slots of zero-flag latency), in the specification, the
        model and the RTL. The decoder checker asserts that no commit addresses
        a store at or after its retirement check.
-     - ``decoder_late_n32`` (a late bank 1 commit makes the retiring pair nonzero, both blocks leave flagged); the checker assertion in every decoder and top-level case
+     - ``decoder_late_n32``, whose testbench searches seeds until the model
+       shows a late bank 1 commit that makes the retiring pair nonzero, and
+       then requires both blocks to leave flagged; the checker assertion in
+       every decoder and top-level case
      - passes
    * - R20
      - A registered zero flag sees a commit or not depending on idle clocks,
@@ -227,7 +284,11 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        up to slot s-3. Bank 4 is never gated at slot 0, because its store took
        fill writes up to the shift. The specification states the rules in
        slots.
-     - ``decoder_idle_n32`` (idle clocks before writes 0, 1 and 15 of every block) and ``decoder_gaps_n32``, bit for bit against the model
+     - ``decoder_idle_n32`` (idle clocks before writes 0, 1 and 15 of every
+       block) and ``decoder_gaps_n32``, bit for bit against the model; at the
+       top, ``top_qpsk_three_core_n32`` and ``top_qam16_three_core_n32``,
+       whose gearbox leaves one clock in four without a write, and
+       ``top_qpsk_mode_change_gaps_n32`` (one input clock in ten idle)
      - passes
    * - R21
      - A registered clock-gate enable lags the first read of a bank that was
@@ -236,7 +297,14 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
      - The enable is a flop that opens one clock early for every bank with a
        ready pair, before slot 0 and before slot 8, and then follows the
        reads. The read enable stays the functional gate.
-     - the engine bank checker (every read is taken and every decode moves on through the gate) in every decoder and top-level case; the scheduler proof (the enable leads the read); ``top_qpsk_target3_n128`` with gating at 8.7 dB
+     - the engine bank checker (every read is taken and every decode moves on
+       through the gate) in every decoder and top-level case;
+       ``decoder_noiseless_n32`` and ``decoder_idle_n32``, where a bank gated
+       through the second iteration reads again at slot 0 of the next interval
+       (``c_gated_bank_reopens``);
+       the scheduler proof (the enable leads the read);
+       ``top_qpsk_target3_n128`` with gating at 8.7 dB, 1 dB above the
+       threshold
      - passes
    * - R22
      - A data clock whose symbols entered on both sides of an apply load, with
@@ -323,5 +391,8 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        states it and the model follows the design. The model also takes the
        specification's write clock at frame offset 0 (one valid clock after
        the data clock's word) at both sizes.
-     - ``top_qpsk_swap_slip_n128`` and ``top_qpsk_three_core_resync_n128`` (a slip at frame offset 0); the six apply-boundary cases of R22
+     - ``top_qpsk_swap_slip_n128`` and ``top_qpsk_three_core_resync_n128``,
+       the two full-size slips whose frames differed while the model stopped
+       the writes early; the six apply-boundary cases of R22, which need the
+       write clock at frame offset 0
      - passes
