@@ -50,8 +50,9 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        banks meet.
      - ``decoder_review_n32`` and ``decoder_review_n128`` (a single error at
        row 5, column 40, scaled at N = 32, and a row with three errors whose
-       columns hold no other error). Both blocks must leave unflagged and bit
-       for bit with the model, which drops the stale decode of each. The
+       columns hold no other error). The blocks on either side of each
+       pattern must leave unflagged and bit for bit with the model, which
+       drops a stale decode for each pattern. The
        decoder checker asserts that no position is flipped twice by decodes
        whose read-to-commit windows overlap. No top-level directed case yet,
        because the channel of the top-level testbench cannot place an error
