@@ -672,7 +672,7 @@ The alignment word is 0xB5C6_3E0F_4A93_D271, sent from bit 0.
 
 The data clocks of a frame, read from the four logical cores together, hold six
 whole blocks. With four cores, data clock d of a frame holds row write d mod 16
-of block d div 16. With three cores the gearbox turns 3 clock words into 4 row
+of block d div 16. With three cores the gearbox turns 4 clock words into 3 row
 writes (see Interleaver).
 
 Frame aligner
