@@ -1,0 +1,1094 @@
+Cuamba-FEC implementation notes
+===============================
+
+Cuamba-FEC is built with open tools only. Verilator builds the test models,
+Yosys reads the whole design for the elaboration check, and the stock OpenROAD
+flow on ASAP7 synthesizes and lays it out from one config (``syn/config.mk``)
+and one SDC (``syn/constraints.sdc``). The product's figures come from the full
+size (N = 128). Layout runs on the reduced build (N = 32, 20 engines), one unit
+at a time. Each figure below names the make target that measured it, or says
+how it was taken outside the make targets.
+
+Most runs shared an 8-core machine with 24 GB with other builds, so their wall
+times are several times what an idle machine gives. The tables give the load
+average where it was recorded.
+
+Test builds
+-----------
+
+``make test`` runs each Verilator build as two steps, Verilator itself and the
+C++ compile, and starts them and the test runs by the cores and memory each
+needs. The step with the longest chain of work behind it goes first, so the
+full-size top level and decoder start at once, and the runs of a model start
+as soon as it is linked. A full-size compile takes half the cores and any
+other compile two. Verilator joins the generated C++ into 16 files per model.
+
+The evaluation code is compiled at ``-O1`` and the constructors and initial
+blocks at ``-O0``, because gcc spends most of its time on them at ``-O2``
+while they run once. ``TEST_JOBS`` and ``TEST_MEMORY`` cap the cores and
+gigabytes that ``make test`` takes (every core and the available memory less
+2 GB by default), and ``TESTS="names"`` runs a subset.
+
+Build costs
+~~~~~~~~~~~
+
+The figures below come from the first ``make test`` run with these flags,
+while other builds kept the load average between 25 and 40. The two
+full-size compiles marked as not finished had not finished when the figures
+were taken, and the full-size decoder's compile time was added from a later
+run. The earlier flags (``-O2`` on all code, two compile units) took 1,360 s
+of wall time for the N = 32 top level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Verilator, wall / CPU / peak
+     - C++ compile, CPU
+   * - Top level, N = 32, coverage
+     - 141 s / 69 s / 0.6 GB
+     - 386 s
+   * - Decoder, N = 32, coverage
+     - 124 s / 62 s / 0.5 GB
+     - 244 s
+   * - Decoder smoke test, N = 32, coverage
+     - 126 s / 62 s / 0.5 GB
+     - 277 s
+   * - Top level, N = 128
+     - 630 s / 385 s / 2.9 GB
+     - not finished
+   * - Decoder, N = 128
+     - 559 s / 338 s / 2.7 GB
+     - 1,734 s
+   * - Decoder smoke test, N = 128
+     - 720 s / 388 s / 2.6 GB
+     - not finished
+
+In the last two-core CI run (CI runs) the full-size top-level model took
+1,151 s to build.
+
+Compile flags
+~~~~~~~~~~~~~
+
+We timed gcc outside the make targets on a sample of the generated C++ of the
+N = 32 top level. On 1.4 MB of evaluation code it took 2.6, 5.3 and 7.8 CPU
+seconds at ``-O0``, ``-O1`` and ``-O2``, and on 1.4 MB of initial code 2.4 s
+at ``-O0`` against 19.6 s at ``-O2``. The evaluation code stays at ``-O1``
+because ``decoder_long_n32`` ran 8.4 times longer when its evaluation code was
+built at ``-O0`` (``TEST_OPT=-O0``, 24.3 s against 2.9 s of CPU).
+
+Two other changes were tried outside the make targets and are not used:
+
+- Splitting the generated functions at 2,000 statements
+  (``--output-split-cfuncs 2000`` added to the Verilator call) cut the compile
+  of the N = 32 decoder from 365 to 304 CPU seconds. No test has run on such
+  a build yet.
+- Verilator's hierarchical blocks for the window slot, the store slot and the
+  engine cut the N = 32 decoder's C++ from 42 to 23 MB. The engine bank is
+  refused as a hierarchical block because of its modport ports. These builds
+  warn and report a false combinational loop, and no test has run on them.
+
+CI runs
+-------
+
+``.ci/run`` runs ``make lint elab test coverage formal mutants``. The runs
+below are on clean clones with an empty home and compiler cache unless the
+table says otherwise, on an 8-core machine with 24 GB. The wall times are
+those of ``.ci/run`` as a whole.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cores
+     - Load average
+     - Wall time
+     - CPU time
+   * - ``make test TEST_JOBS=3`` on the 52 cases below full size, from a cold
+       build
+     - 3
+     - 30 to 60
+     - 1 h
+     - 2,003 s
+   * - ``taskset -c 0,1 .ci/run`` with an empty compiler cache, before the
+       proofs, coverage stimulus and mutant run were merged
+     - 2
+     - 42 at the start
+     - stopped in ``make test``, after ``make lint`` and ``make elab`` had
+       taken 49 min
+     -
+   * - ``.ci/run``, all six targets, with two layouts and two syntheses beside
+       it
+     - 8
+     - 10 to 18
+     - 46 min 39 s
+     - 9,956 s
+   * - ``taskset -c 0,1 .ci/run``, all six targets, before the apply cases,
+       with syntheses, layouts and test builds on the other six cores
+     - 2
+     - 20 to 40
+     - 1 h 43 min 44 s
+     - 9,579 s
+   * - ``.ci/run`` in the CI that landed the version before the apply cases,
+       with nothing beside it
+     - 8
+     -
+     - 27 min 28 s
+     -
+   * - ``.ci/run``, all six targets, with the apply cases and nothing beside
+       it
+     - 8
+     - 5 to 8
+     - 30 min 21 s
+     - 10,332 s
+   * - ``.ci/run`` in the CI that landed the version before this release,
+       with nothing beside it
+     - 8
+     -
+     - 36 min 27 s
+     -
+   * - ``taskset -c 0,1 .ci/run``, all six targets, the five full-size
+       decoder cases left to ``make test-full``, with a full-size synthesis
+       on two other cores and test builds on the remaining four
+     - 2
+     - 17 to 27
+     - 1 h 27 min 3 s
+     -
+   * - ``taskset -c 0-5 .ci/run`` on this release, with two layouts and a
+       gate-level build on the same and the other two cores. ``make
+       coverage`` failed on the aligner's waiver, whose line had moved.
+     - 6
+     - not recorded
+     - 56 min 5 s
+     -
+
+The six-core run of this release is the only whole run of its commit. After
+the aligner's waiver was moved with its line, only ``make coverage`` was
+repeated, on the same data, and it passed. Its ``make test`` passed 126 cases
+in 2,035 s.
+
+In the last two-core run, ``make lint`` took about 17 minutes and ``make
+test`` 52 minutes with ``make elab`` beside it (116 cases, 109 passed and the
+7 known issues of that version, 3,122 s on two cores and 8 GB). ``make
+coverage`` and ``make formal`` took about 9 minutes together (two proofs at a
+time, the store tasks 78 to 134 s each and ``flip_order`` 146 s) and ``make
+mutants`` about 9 minutes (29 rows passed). The split between targets is read
+from the order of the log, which has no time stamps. The full-size top-level
+model alone starts the top-level cases at N = 128. Memory bandwidth and the
+page cache were shared with the synthesis and test builds beside it, and
+``make test`` was given 8 GB because ``make elab`` ran beside it. The two-core
+and eight-core figures are for the version before this release's test
+changes, which added five N = 32 top-level cases of about 5 s each.
+
+Of the earlier runs, the two-core run of 1 h 43 min 44 s still built the
+full-size decoder in CI. It failed ``model_chain_factor_swing_n32`` because
+several checks linked the chain model at once, and the chain model is now
+linked under a temporary name.
+
+``make test-full`` runs ``decoder_smoke_errors_n128`` apart from CI. Its model
+is a full-size decoder of its own, a third of the full-size build time, while
+the five ``decoder_*_n128`` cases check the same decoder bit for bit against
+the C model. On fewer than four cores those five cases also move to ``make
+test-full``. The smoke case last passed on the earlier flags (``-O2``), in the
+last full ``make test`` before it left CI, and has not been run on this
+release.
+
+Verification outside CI
+-----------------------
+
+Gate level
+~~~~~~~~~~
+
+``make gate`` takes the reduced top netlist of ``make synth SYN_BUILD=reduced
+SYN_TOP=cfec_top`` (or the one named by ``GATE_NETLIST``) and checks it twice.
+Icarus runs it on the platform's own cell models, so every flop starts at X,
+and the reset testbench checks the control outputs after both resets. For
+Verilator, Yosys first flattens each cell into the assignments and flops of
+its function and keeps the design's own modules (``dv/gate/gate_simple.tcl``),
+and the repeated units are built once rather than inlined. The top-level
+testbench then runs that netlist in place of the RTL.
+
+Gate and DFG merging are turned off in the Verilator build, because they fold
+the crossbar's wide OR trees into single expressions, and gcc took over 8 GB
+on one such file at ``-O0``. Either check fails the target when a tool, the
+netlist or its PASS line is missing. The gate-level build and run took about
+25 minutes on two cores beside a CI run.
+
+Full-size arbiter testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The N = 32 cases never reach the budget scan, because every lane of a bank is
+one of the four that are always admitted. CI checks the grouped scan with
+``arbiter_budget`` (the full-size scan against a lane-by-lane reference on
+50,000 random vectors) and through the full-size decoder and top-level cases.
+The full-size arbiter testbench runs outside ``make test`` (``make -f
+dv/unit/arbiter/arbiter.mk run N=128``) and takes about 40 minutes to build.
+It passed after the scan was restructured and has not been run on the
+two-stage arbiter.
+
+Coverage
+~~~~~~~~
+
+``c_budget_drop`` cannot be reached at N = 32, where a bank has four lanes of
+at most two flips against a budget of 8. The full-size decoder cases reach it
+but are built without coverage. The arbiter testbench at N = 128 with
+coverage on (``make -f dv/unit/arbiter/arbiter.mk run N=128``) did not finish
+compiling in 45 minutes. The cover point is excluded in
+``dv/coverage_waivers.txt`` with this reason, and ``make coverage`` prints it.
+
+Two more cover points are bound but not planned for the same kind of reason.
+``c_late_drop_after_budget_drop`` needs a budget drop, and
+``c_report_with_last_clock`` needs a resynchronization decided in the clock of
+the frame's last data clock, which the 16 overhead clocks of an N = 32 frame
+never allow.
+
+Mutants
+~~~~~~~
+
+m16 (one more clock edge for a disabled combiner) survives ``combiner_n32``
+and is waived, because no killing test or proof of equivalence was found. m14
+is proved equivalent with eqy on every run. m23 and m32 to m35 left the table
+because they did not build, since their faults trip the elaboration check of
+the three-core gearbox, and m31 because its line is gone. m05 and m11 left it
+because their lines went when the arbiter and the window were restructured,
+and m37 and m38 were drawn in their place. m36 was drawn for the dropped
+interleaver row.
+
+m38 is killed by ``deskew_n32``. m37 (the three-core flag of a drained block
+inverted) survived ``decoder_errors_n32``, whose testbench never changed that
+flag. The testbench now switches it every two blocks and checks it on every
+descriptor, and m37 is killed.
+
+Threshold sweep
+~~~~~~~~~~~~~~~
+
+``make sweep`` runs the C model (QPSK over AWGN, fixed seeds) and writes
+``build/sweep/sweep_report.txt``. It uses the ideal noise variance and does
+not run the tracker. Its default run (3,000 blocks a point near the threshold)
+leaves a standard error of about 0.008 dB on the difference between two
+budgets, so the budget and target 2 come from the budget run of Threshold
+sweep in the test plan. That run takes four independent seed sets of 12,000
+blocks a point on a fixed grid from 7.55 to 7.75 dB, and two more sets for the
+configurations without marks. It took about 90 minutes on two cores.
+
+The earlier default-run reading of 0.056 dB for P = 8 with marks was within
+that run's error. The default run, before the sweep's seeding changed, put the
+double-precision threshold with marks at LLR 12 about 0.04 dB lower than at
+LLR 16 (7.608 against 7.648 dB). It has not been repeated since.
+
+Synthesis
+---------
+
+``make elab`` reads the full, reduced and proof builds with Yosys and fails on
+an unintended latch, a combinational loop, or an undriven or multiply driven
+net. The full build took 8 to 9.5 minutes and 6.2 GB at its peak (``make
+elab-full``, twice, while other builds ran). The units that repeat are
+separate modules in generate loops (one syndrome store per module and one cell
+per entry, one flip row per window row, one arbiter budget scan per bank, one
+aligner cell per offset), and wide selects are trees.
+
+``make synth SYN_BUILD=<build> SYN_TOP=<module>`` runs the stock OpenROAD flow
+on ASAP7 through synthesis and times the netlist at the WC and BC corners with
+one config and one SDC (2.5 ns, minimum and maximum delays on every port, no
+exceptions). Slacks are after synthesis, with ideal clocks and no wire load,
+and the run also reports the named paths below.
+
+yosys-slang elaborates every instance as a module of its own when the
+hierarchy is kept, so the flow used to map each store, window slot and engine
+on its own. Before synthesis, ``syn/dedup_modules.py`` merges the modules
+whose bodies are identical, which leaves one store slot, one window slot and
+one engine. A store entry and a window flip row are kept as modules of their
+own (``SYNTH_KEEP_MODULES``).
+
+Flattened into the store slot, the 32 entries form a 22,600-gate network of
+17-way XOR sums of masked syndromes. ABC's speed script spends most of its
+time there in the choice computation. Run on one slot outside the make
+targets, its first ``&dch`` had not finished after 9 minutes, while mapping
+without choices took 69 seconds. The earlier flow run took about 18 minutes
+per slot.
+
+Runs
+~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Memory macros
+     - Worst setup slack WC / BC
+     - Time / peak memory
+   * - ``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``, this release
+     - 556,001
+     - 6 fakeregfile_128x64
+     - +898.0 / +1,720.9 ps
+     - 12 min 17 s / 1.6 GB
+   * - ``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``, before the flips
+       were registered by slot and the store bypass
+     - 528,963
+     - 6 fakeregfile_128x64
+     - +545.1 / +1,554.1 ps
+     - 39 min 50 s / 1.6 GB
+   * - ``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``, before the
+       registered zero test
+     - 507,991
+     - 6 fakeregfile_128x64
+     - -34.2 / +1,279.8 ps
+     - 31 min / 1.5 GB
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_top``, fourth attempt, RTL of
+       the registered zero test, the budget stage and the flush, before the
+       flips were registered by slot and the store bypass
+     - 3,772,149
+     - 8 fakeram7_64x256, 69 fakeregfile_128x64, 16 fakeregfile_64x64
+     - -8,275.8 / -2,178.4 ps from register to register
+     - 1 h 9 min 57 s / 9.7 GB
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_top``, third attempt, RTL
+       before the registered zero test, the budget stage and the flush
+     - 3,741,400
+     - 8 fakeram7_64x256, 69 fakeregfile_128x64, 16 fakeregfile_64x64
+     - -8,417.4 / -2,272.8 ps from register to register
+     - 3 h 22 min 2 s / 9.8 GB
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_synd_store``, before the zero
+       flags were registered
+     - 931,933 (8 slots of 108,270, 1,024 entries of 684)
+     - none
+     - +1,816.6 / +2,155.7 ps. From the commit port to the zero flags
+       -243.5 / +390.0 ps.
+     - 43 min 45 s / 2.4 GB
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_window``, before the flips
+       were registered by slot
+     - 1,519,712 (8 slots of 158,487, crossbar 162,126)
+     - 8 fakeram7_64x256, 16 fakeregfile_64x64
+     - +1,603.9 / +2,065.5 ps
+     - 8 min 13 s / 4.4 GB
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_window_slot``, flips
+       registered by slot in the arbiter (one of 8)
+     - 182,263
+     - none
+     - +1,108.6 / +1,417.2 ps from the flip ports to the flip states.
+       +2,258 / +2,364 ps from register to register.
+     - 9 min 43 s
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_window_slot``, before that
+       change
+     - 158,627
+     - none
+     - -7,743.4 / -2,411.2 ps from the flip ports to the flip states,
+       through one OR4 driving 2,080 loads
+     - 2 min 55 s
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_synd_store``, same-clock
+       commits added after the selects
+     - 991,826
+     - none
+     - +1,923.5 / +2,209.1 ps from register to register. From the commit
+       port +209.8 / +602.9 ps to ``lookup_touched`` and +858.8 / +1,303.1 ps
+       to ``read_syndromes``.
+     - 52 min 16 s / 2.5 GB
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_synd_store_slot``, same
+       change (one of 8)
+     - 106,095
+     - none
+     - +588.0 / +775.0 ps
+     -
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_synd_store_bypass`` (one of
+       5)
+     - 14,824
+     - none
+     - +221.5 / +597.8 ps from port to port
+     -
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_engine_bank`` (one of 5)
+     - 76,066 (16 engines of 3,283)
+     - none
+     - +1,828.6 / +2,155.8 ps
+     - 4 min 28 s / 0.5 GB
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter``
+     - 344,989 (5 budget scans of 42,698)
+     - none
+     - -341.7 / +1,115.5 ps
+     - 1 h 28 min 26 s / 1.3 GB
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter``, two-stage
+       budget, before the last change of the commit ports
+     -
+     - none
+     - +114.3 / +1,328 ps from register to register. -116.1 / +553.9 ps on
+       an input-port path.
+     - 1 h 17 min
+   * - ``make synth SYN_BUILD=reduced SYN_TOP=cfec_commit_arbiter``, flips
+       registered by slot
+     - 45,408
+     - none
+     - +1,450.2 / +1,968.9 ps from register to register. +700.5 / +830.4 ps
+       on port paths.
+     - 3 min 19 s
+   * - ``make synth SYN_BUILD=reduced SYN_TOP=cfec_synd_store``, registered
+       zero flags
+     - 194,504
+     - none
+     - +1,830 ps from register to register at WC. -45.4 ps at WC from port
+       to port on the touched lookup. Zero flags +1,403.7 ps.
+     -
+   * - ``make synth SYN_BUILD=reduced SYN_TOP=cfec_synd_store``, same-clock
+       commits added after the selects
+     - 213,639
+     - none
+     - +1,959.5 ps from register to register at WC. From port to port, the
+       touched lookup +230.7 / +613.7 ps and the read selects +925.0 /
+       +1,328.3 ps.
+     -
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_sched``
+     - 895
+     - none
+     - +1,951.5 / +2,210.6 ps
+     - 27 s / 0.3 GB
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_tracker``
+     - 38,798
+     - none
+     - +1,027.3 / +1,779.3 ps
+     - 4 min 54 s / 0.4 GB
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_combiner`` (one of 4)
+     - 39,358
+     - none
+     - +1,831.4 / +2,159.4 ps
+     - 3 min 42 s / 1.0 GB
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_aligner`` (one of 4)
+     - 50,049
+     - none
+     - +1,549.3 / +2,024.0 ps
+     - 3 min 32 s / 0.4 GB
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_deskew``
+     - 49,464
+     - 52 fakeregfile_128x64
+     - +1,482.9 / +1,981.8 ps
+     - 1 min 38 s / 0.4 GB
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_interleaver``
+     - 34,872
+     - none
+     - +2,089.8 / +2,276.0 ps
+     - 1 min 14 s / 0.4 GB
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_deframer``
+     - 67,138 (payload shifter 17,935)
+     - none
+     - +1,174.4 / +1,838.9 ps
+     - 4 min 53 s / 0.5 GB
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_output_stage``
+     - 12,538
+     - 17 fakeregfile_128x64
+     - +1,664.8 / +2,105.5 ps
+     - 35 s / 0.3 GB
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_regs``
+     - 15,583
+     - none
+     - +1,673.8 / +2,076.9 ps
+     - 1 min 29 s / 0.4 GB
+
+An earlier reduced-top run and the first attempt at the full-size top ran at a
+load average near 30, the second attempt at 3 rising to 40, and the full-size
+units at a load average of 10 to 18, except the store, whose last run saw a
+load average of 35 to 48. Times cover synthesis, and the timing steps take a
+few minutes more (3 to 14 for the reduced top).
+
+Slack is taken over register paths. The paths from the reset inputs are left
+out, because the resets are unbuffered until placement (-784.7 ps at WC from
+``rst_n`` in the reduced top of this release, and -1,394.9 / +306.1 ps in an
+earlier reduced-top run). Hold slack with ideal clocks is +37.9 ps at WC and
+-11.9 ps at BC in the reduced top of this release. Placement and clock tree
+synthesis repair hold, and the reduced top is never laid out whole.
+
+Port budgets
+~~~~~~~~~~~~
+
+The full-size top of this release has not been synthesized whole, so the full
+size was also synthesized unit by unit from the same config. Each unit is
+timed with 30 percent of the period outside each side of its ports. This holds
+only where a register sits at the unit boundary, and it is pessimistic for a
+path that runs through the unit from port to port.
+
+The flips now leave the arbiter's registers merged by slot and reach the slots
+without the crossbar. The store's commit ports reach its entries and its
+bypass from the arbiter's commit port logic, so both paths are bounded by
+registers at each end. The path from the arbiter's commit registers through
+the commit port logic into the store has not been timed end to end at full
+size.
+
+Before the zero flags were registered, the worst port path of the full-size
+store was the zero flag. It ran from the arbiter's commit port through the
+port select, the entry update, the 17-input XOR and the 2,176-input OR to
+``control.zero``. It had -974.5 ps at WC while one compare per bank group
+selected all eight ports of that group and each selected port syndrome drove
+the 128 entries of a store through one gate. Each crossing port was then
+selected by its own copy of the store number, and its syndrome gated per tile
+before it reached the entries, so no net on the path drove more than one
+tile. That left -243.5 ps at WC in the store alone (``make synth
+SYN_BUILD=full SYN_TOP=cfec_synd_store``, before the zero flags were
+registered). The path took 1.18 ns inside the store (port select 0.24 ns, tile
+gate and entry fan-out 0.27 ns, XOR 0.25 ns, OR tree 0.41 ns), against the
+0.95 ns that the port budgets leave. The behaviour was the same at every
+clock.
+
+The same path was also timed from register to register at full size, outside
+the make targets, with the same flow, config and SDC on a synthesis wrapper
+that is not part of the repository. The wrapper held the arbiter's commit
+registers and commit port logic (``cfec_arbiter_commit_ports``), the store,
+the scheduler and the five bank clock gates, and every other input came from a
+register. The worst path, -1,164.4 ps at WC and +742.5 ps at BC, started at
+the arbiter's ``commit_base``, ran through the store's zero flag and the
+scheduler's gating into ``bank_read``, and ended at the touched flags that the
+read clears. Of its 3.59 ns, 1.39 ns was ``commit_base`` and its unbuffered
+fan-out (one inverter drove 302 loads), 1.45 ns the store up to
+``control.zero``, 0.35 ns the scheduler and 0.40 ns the read clear into the
+touched flags. Placement would buffer the fan-out, and the slow edge it leaves
+also added about 0.2 ns inside the store. The rest came to about 2.0 ns, which
+left roughly 0.4 ns for the register and a buffer tree of 300 loads.
+
+Registering the zero flags from the registered entries removed this path
+(Named paths). The minimum input delay is 75 ps, the smallest clock insertion
+delay at BC that a layout has measured (``cfec_ram_1r1w``, whose
+``final_clock_latency_BC.rpt`` gives 75.0 to 95.2 ps). The outputs keep a
+minimum delay of -10 ps.
+
+Full-size top
+~~~~~~~~~~~~~
+
+The full-size top was started four times with the settings above. The first
+two runs were stopped before the end, and their steps took the times in the
+table below. The third, on the RTL before the registered zero test, the budget
+stage and the flush, ran to the end in 3 h 22 min 2 s at a peak of 9.8 GB
+(2 h 59 min of it in Yosys, 64 minutes of that in ABC).
+
+The fourth attempt ran on the RTL with the registered zero test, the budget
+stage and the flush, and with the aligners, combiners and engine banks taking
+their slices as ports, so identical copies merged before mapping. It ran on
+two cores of its own (``taskset``), beside a two-core CI run and test builds,
+and synthesis took 1 h 9 min 57 s at a peak of 9.7 GB. The timing step then
+took about 20 minutes and about 10 GB. Its named paths step was stopped by the
+kernel's out-of-memory killer at 17.6 GB while test builds shared the
+machine. A second query for the worst register paths outside the window's flip
+states was stopped the same way, so the paths between units other than the
+one below have no figure at full size.
+
+The worst register path, -8,275.8 ps at WC from the scheduler's
+``issue.advance`` and -2,178.4 ps at BC from the arbiter's ``commit_base``,
+ends at the flip states of a window slot. Up to the slot's flip-tile decode it
+takes 1.05 ns. There one OR5 drives 2,080 loads in 16 flip-row modules and
+takes 7.47 ns, because ABC maps one module at a time and does not buffer a net
+that crosses a module boundary. The flip rows add about 0.2 ns.
+
+The flip path has had two restructurings since. The tile decode moved into
+each slot, and then the arbiter merged the flips by slot and registered them.
+``make synth SYN_BUILD=full SYN_TOP=cfec_window_slot`` gives +1,108.6 ps at WC
+from the registered flip ports to the flip states, against -7,743.4 ps before.
+The store also added the same-clock commits after its selects. Both changes
+came after the fourth attempt, so the full-size top of this release has not
+been synthesized whole. A whole-top run takes about 1.5 hours with its timing
+and needs 10 GB or more beside the test builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - First attempt
+     - Second attempt
+   * - Reading and merging (``1_1_yosys_canonicalize``)
+     - 12 min 6 s, 2.4 GB
+     - 2 min 15 s, 2.3 GB
+   * - Coarse synthesis of the whole hierarchy, then again after the keep
+       decision
+     - 44 min, stopped at their end
+     - 2 min 40 s and 2 min 15 s
+   * - Fine synthesis up to ABC (techmap, flip-flop mapping and their opt
+       passes)
+     - not reached
+     - 28 min, 4.8 GB
+   * - ABC, one module at a time
+     - not reached
+     - 1 h 28 min for all 49 modules
+   * - Netlist clean-up and write, then timing
+     - not reached
+     - stopped at the start (``splitnets``)
+   * - Load average
+     - near 30
+     - 3 at the start, 20 to 40 from the techmap on
+
+What we learned from the first two runs:
+
+- No single pass took the first attempt's 44 minutes. The log and the module
+  dump written after coarse synthesis show that both coarse steps had
+  finished, and its reading step ran at 22 percent of a core, so the load
+  explains the time.
+- Nothing runs on the whole flattened design. Every unit stays a module of its
+  own, and the merged top (28.8 MB of RTLIL) is about the sum of the units.
+  The unit runs spent 16 seconds (store) to 2.5 minutes (arbiter) in the same
+  coarse steps.
+- ABC is the long step. It maps the modules one after another in name order,
+  and the unit logs add up to about 52 minutes of it at a load of 10 to 18,
+  16 of them in the arbiter and its budget scans. In the second attempt the
+  merged budget scan module took 14 minutes, and one aligner took 17.
+- The four aligners, four combiners and five engine banks were mapped once per
+  copy. Each took its index as a parameter and picked its own slice of shared
+  signals, so ``syn/dedup_modules.py`` found different bodies. Passing the
+  slices in as ports would let them merge and save about 15 minutes of ABC by
+  the unit logs.
+
+No setting was changed for the second or the third attempt, because neither
+log showed a pass that the unit runs did not also run. The aligners, combiners
+and engine banks now take their slices as ports, a change that came after the
+third attempt started and was first used by the fourth.
+
+Commit arbiter at full size
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The budget scan has a pipeline stage of its own (Arbitration in the interface
+specification). ``make synth SYN_BUILD=full SYN_TOP=cfec_commit_arbiter`` on
+the two-stage arbiter gave +114.3 ps at WC from register to register, against
+-341.7 ps before. The arbiter now also decodes the flip ports by window slot in
+its select stage and registers them, which adds a 32-flip OR per port and a
+5-way slot merge after the same-slot rule. At N = 32 this costs about 313 ps
+(``make synth SYN_BUILD=reduced SYN_TOP=cfec_commit_arbiter``, +1,450.2 ps at
+WC from register to register). The full-size arbiter has not been synthesized
+since, so its select stage is the main open timing risk at full size.
+
+Cells per unit
+~~~~~~~~~~~~~~
+
+Cells per unit in the reduced top of this release (``make synth
+SYN_BUILD=reduced SYN_TOP=cfec_top``, 556,001 cells):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells each
+     - Cells
+   * - ``cfec_synd_store``
+     - 1
+     - 213,579
+     - 213,579
+   * - ``cfec_synd_store_slot``
+     - 8
+     - 22,986
+     - 183,888
+   * - ``cfec_window``
+     - 1
+     - 153,065
+     - 153,065
+   * - ``cfec_synd_store_entry``
+     - 256
+     - 514
+     - 131,584
+   * - ``cfec_window_slot``
+     - 8
+     - 10,352
+     - 82,816
+   * - ``cfec_commit_arbiter``
+     - 1
+     - 45,582
+     - 45,582
+   * - ``cfec_ram_1p``
+     - 8
+     - 5,296
+     - 42,368
+   * - ``cfec_tracker``
+     - 1
+     - 39,166
+     - 39,166
+   * - ``cfec_engine_bank``
+     - 5
+     - 7,476
+     - 37,380
+   * - ``cfec_window_flip_row``
+     - 256
+     - 100
+     - 25,600
+   * - ``cfec_bdd_engine``
+     - 20
+     - 1,171
+     - 23,420
+   * - ``cfec_synd_store_bypass``
+     - 5
+     - 4,509
+     - 22,545
+   * - ``cfec_aligner``
+     - 4
+     - 5,332
+     - 21,328
+   * - ``cfec_regs``
+     - 1
+     - 15,461
+     - 15,461
+   * - ``cfec_arbiter_commit_ports``
+     - 10
+     - 1,383
+     - 13,831
+   * - ``cfec_ram_1r1w``
+     - 6
+     - about 10,990 for the window's hold buffer, a few for each of the five
+       macro wrappers
+     - 11,005
+   * - ``cfec_combiner``
+     - 4
+     - 2,652
+     - 10,608
+   * - ``cfec_deskew``
+     - 1
+     - 10,370
+     - 10,370
+   * - ``cfec_window_select``
+     - 10
+     - 880
+     - 8,800
+   * - ``cfec_deskew_read``
+     - 1
+     - 5,270
+     - 5,270
+   * - ``cfec_deframer``
+     - 1
+     - 5,014
+     - 5,014
+   * - ``cfec_interleaver``
+     - 1
+     - 2,568
+     - 2,568
+   * - ``cfec_sched``
+     - 1
+     - 893
+     - 893
+
+Some rows are part of a row above them. The store holds its slots, entries and
+bypasses, the window its slots, hard-decision RAMs, hold buffer, flip rows and
+the ten selects of its crossbar, the arbiter its commit ports, the deskew its
+read side, and the banks their engines. Modules under 1,000 gate equivalents
+are flattened into their parents, so the decoder, the output stage, the
+crossbar and the arbiter's budget scan have no row of their own.
+
+Named paths
+~~~~~~~~~~~
+
+``syn/report_paths.tcl`` runs as the last step of ``make synth``. The table
+gives the worst path into each set of endpoints in the reduced top of this
+release (``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``). The paths into
+the clock-gate enables and the scheduler's gating state are timed from any
+start, so their worst start is the unbuffered ``rst_n``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Endpoints
+     - Slack WC / BC
+     - Worst start
+   * - Commit registers to the store zero flags
+     - zero-flag registers
+     - no such path, because the zero flags are loaded from the registered
+       entries
+     -
+   * - Bank clock-gate enables
+     - gate enables of the five banks
+     - -342.5 / +814.9 ps
+     - ``rst_n``
+   * - Scheduler gating state
+     - ``gated``
+     - -262.5 / +833.4 ps
+     - ``rst_n``
+   * - Store read selects
+     - ``read_syndromes``
+     - +948.7 / +1,746.8 ps
+     - the arbiter's ``commit_base``
+   * - Arbiter budget stage
+     - ``select_admitted``
+     - +2,228.1 / +2,343.3 ps
+     - the arbiter's ``budget_early_stale``
+   * - Arbiter select loop
+     - ``committed``
+     - +1,899.7 / +2,186.3 ps
+     - the arbiter's ``committed``
+   * - Arbiter to window flip states
+     - flip states of the window slots
+     - +1,897.6 / +2,182.6 ps
+     - the arbiter's ``commit.own_tile``
+   * - Arbiter select to the slot flip registers
+     - the arbiter's per-slot flip valids
+     - +1,580.8 / +2,028.9 ps
+     - the arbiter's ``committed``
+   * - Deframer payload shift
+     - ``packed_bits``
+     - +1,690.5 / +2,082.0 ps
+     - the window's drain group
+   * - ``enh_strobe`` to the quantizer set loads
+     - tracker thresholds
+     - +1,305.9 / +1,514.0 ps
+     - ``enh_strobe``
+
+The two store unit paths of ``syn/report_paths.tcl`` match no cells in the
+top, because they name the store's own ports. The worst register path of this
+release (+898.0 ps at WC) runs from the arbiter's ``commit_base`` into the
+touched flags of a store entry, and at BC (+1,720.9 ps) into an entry's
+syndrome.
+
+Two runs before this one, the worst register path (-34.2 ps at WC) ran from
+the arbiter's ``commit_base`` through the store's zero flags and the
+scheduler's gating into the ``touched`` flags of the store entries. With the
+zero flags registered from the registered entries it was gone, and the worst
+register path of the next run (+545.1 ps at WC) ran from ``commit_base`` into
+the window's flip states. The flips now leave the arbiter registered by slot,
+so that path starts at the arbiter's per-slot registers (+1,897.6 ps at WC).
+
+Layout
+------
+
+``make pnr`` lays out the reduced build (N = 32, 20 engines) with the stock
+flow on ASAP7, one unit at a time, from the same config and SDC as ``make
+synth``. The reduced top is 556,001 cells (``make synth SYN_BUILD=reduced
+SYN_TOP=cfec_top``), so it is never laid out whole. A unit that repeats is
+laid out once and stands for its copies. The window and the syndrome store
+are past 40,000 cells on their own, so the window goes as its slot, its
+crossbar and its two RAM wrappers, and the store as its slot and its bypass.
+``make pnr PNR_TOPS="<modules>"`` names the blocks.
+
+The commit arbiter is 45,582 cells in the reduced top, also past the
+40,000-cell mark, but ``make pnr`` takes it whole at the reduced size and has
+no smaller block for it. It has not been laid out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Copies
+     - Cells in the reduced top
+     - Laid out as
+   * - LLR combiner
+     - 4
+     - 2,652 each
+     - ``cfec_combiner``, whole
+   * - Channel-quality tracker
+     - 1
+     - 39,166
+     - ``cfec_tracker``, whole
+   * - Frame aligner
+     - 4
+     - 5,332 each
+     - ``cfec_aligner``, whole
+   * - Deskew
+     - 1
+     - 10,370 and 4 register-file macros
+     - ``cfec_deskew``, whole
+   * - Interleaver
+     - 1
+     - 2,568
+     - ``cfec_interleaver``, whole
+   * - Window memory
+     - 1
+     - 153,065
+     - ``cfec_window_slot`` (8 copies of 10,352), ``cfec_window_xbar`` (its
+       ten selects are 8,800), ``cfec_ram_1p`` (8 hard-decision stripes of
+       5,296) and ``cfec_ram_1r1w`` (the hold buffer, about 10,990). The
+       other 8,100 or so cells have no block.
+   * - Syndrome store
+     - 1
+     - 213,579
+     - ``cfec_synd_store_slot`` (8 copies of 22,986) and
+       ``cfec_synd_store_bypass`` (5 copies of 4,509). The other 7,146 cells
+       have no block.
+   * - Engine bank
+     - 5
+     - 7,476 each
+     - ``cfec_engine_bank``, whole
+   * - Commit arbiter
+     - 1
+     - 45,582
+     - ``cfec_commit_arbiter``, whole at the reduced size, although it is
+       past 40,000 cells
+   * - Scheduler
+     - 1
+     - 893
+     - ``cfec_sched``, whole
+   * - Deframer
+     - 1
+     - 5,014
+     - ``cfec_deframer``, whole
+   * - Output stage
+     - 1
+     - 995 and 2 register-file macros
+     - ``cfec_output_stage``, whole
+   * - Registers
+     - 1
+     - 15,461
+     - ``cfec_regs``, whole
+
+The cell counts are from ``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``,
+except that of the output stage, which is flattened into the top. It and the
+macro counts are from the unit's own run, ``make synth SYN_BUILD=reduced
+SYN_TOP=<unit>``.
+
+The window's hard decisions and its hold buffer sit behind ``cfec_ram_1p`` and
+``cfec_ram_1r1w``, which are below the macro limit at N = 32 and map to flops.
+Their defaults match no instance, so ``syn/config.mk`` gives each the shape
+the window uses whenever it is the top. A stripe of a hard-decision bank is 64
+words of N²/64 bits (64 by 16 at N = 32), and the hold buffer is 32 words of
+N²/16 bits (32 by 64). Eight stripes and the hold buffer make about 53,400 of
+the 61,449 cells that the slots and the crossbar's selects leave over. The
+rest is the window's own logic around them, which is not a module of its own.
+In the store, the fill contributions and the store decode are the store's own
+logic. Both need modules of their own to be laid out. The RAM wrappers are
+also used by the deskew and the output stage in other shapes, which are laid
+out with those units.
+
+Layout runs
+~~~~~~~~~~~
+
+Each routed block is timed at both corners with propagated clocks and the
+extracted parasitics. ``scripts/pnr_report.py`` prints the figures below for
+every run and fails on a missing report, a router DRC violation, an unrouted
+net or a negative slack.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Area
+     - Utilization
+     - Setup slack WC / BC
+     - Hold slack WC / BC
+     - DRC
+     - Unrouted
+     - Run time / memory
+   * - ``cfec_engine_bank``
+     - 7,932
+     - 1,006 um²
+     - 42%
+     - +1,166.8 / +1,466.6 ps
+     - +19.3 / +8.2 ps
+     - 0
+     - 0
+     - 2 h 54 min / 3.0 GB
+   * - ``cfec_aligner``
+     - 6,484
+     - 903 um²
+     - 44%
+     - +1,117.2 / +1,447.3 ps
+     - +36.5 / +8.8 ps
+     - 0
+     - 0
+     - 1 h 46 min / 3.6 GB
+   * - ``cfec_output_stage``
+     - 1,646 and 2 macros
+     - 731 um²
+     - 42%
+     - +828.3 / +893.7 ps
+     - +83.0 / +5.2 ps
+     - 0
+     - 0
+     - 10 min / 2.0 GB
+   * - ``cfec_combiner``
+     - 3,231
+     - 388 um²
+     - 44%
+     - +1,330.6 / +1,520.8 ps
+     - +27.2 / +26.9 ps
+     - 0
+     - 0
+     - 1 h 22 min / 3.7 GB
+   * - ``cfec_sched``
+     - 1,065
+     - 124 um²
+     - 44%
+     - +592.0 / +786.5 ps
+     - +11.6 / +40.4 ps
+     - 0
+     - 0
+     - 11 min 41 s / 1.3 GB
+   * - ``cfec_deframer``
+     - 5,552
+     - 704 um²
+     - 42%
+     - +1,002.6 / +1,384.2 ps
+     - +7.0 / +27.6 ps
+     - 0
+     - 0
+     - 55 min 4 s / 2.5 GB
+   * - ``cfec_interleaver``
+     - 3,309
+     - 470 um²
+     - 45%
+     - +1,262.1 / +1,476.2 ps
+     - +10.4 / +32.1 ps
+     - 0
+     - 0
+     - 55 min 52 s / 3.4 GB
+   * - ``cfec_ram_1r1w`` (the window's hold buffer, 32 by 64)
+     - 11,179
+     - 1,580 um²
+     - 41%
+     - +893.4 / +1,362.6 ps
+     - +94.1 / +41.6 ps
+     - 0
+     - 0
+     - 2 h 40 min 58 s / 4.1 GB
+
+Every row was measured with ``make pnr PNR_TOPS=<block>``, except the engine
+bank. Its layout ran outside the make targets, before ``make pnr`` existed,
+with the same flow call, timing step and report script. The combiner's run
+stopped after its timing step, when its copy of ``scripts/pnr.sh`` was edited
+under it, so its row was printed by ``scripts/pnr_report.py
+build/pnr/cfec_combiner``. The combiner was laid out from the RTL of commit
+56e9c54.
+
+We run two layouts at a time beside other builds, so the run times are those
+of a loaded machine (load average 20 to 48). The flow takes four threads by
+default, and ``PNR_THREADS`` lowers that when layouts share the machine. The
+combiner ran with four. The hold buffer (``cfec_ram_1r1w``) was laid out with
+two threads from the RTL of this release, beside syntheses and test builds at
+a load average of 10 to 30. Its run was the first to write the clock latency
+reports, from which the SDC now takes 75 ps. The scheduler, the deframer and
+the interleaver were laid out with two threads each and the RTL of this
+release, two at a time on two cores beside test builds and syntheses.
+
+The minimum input delay of the SDC was 20 ps at first, then 250 ps, then
+100 ps and now 75 ps, and the layouts were made at different values:
+
+- The scheduler, the deframer and the interleaver were laid out with 75 ps.
+- The combiner and the hold buffer were laid out with 250 ps, so their input
+  hold paths have not been checked at 75 ps.
+- The engine bank and the aligner, and the window slot's last run, were
+  synthesized against 20 ps, so their input hold paths were repaired against
+  the smaller delay, which is the stricter check.
+- The output stage's value is not recorded.
+
+Setup depends on none of these values. The combiner, the aligner and the
+engine bank have changed since their layouts.
+
+The scheduler's worst setup path at both corners runs straight from an input
+to an output (``store_control.zero`` to ``issue.bank_read``). It meets the 40
+percent of the period that the port budgets leave it, but the path continues
+in the two neighbouring units at the top.
+
+The pins of a block may use M4 to M7, one track apart, because the crossbar
+has about 6,500 ports on 2,000 um². The engine bank and the window slot were
+placed before that setting, so their pins are on M4 and M5 only.
+
+The combiner had failed in clock tree synthesis against the 20 ps minimum
+input delay. With 250 ps its clock tree step found no hold violation. Its
+detailed routing was left with one violation after the fourth iteration and
+cleared it in the first stubborn-tile iteration, after 71 minutes in all.
+
+Blocks not yet laid out
+~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``cfec_tracker`` was stopped in global placement after 31 minutes, because
+  its detailed routing had taken 8.3 GB in the earlier run while less than
+  5 GB of memory was free. Its earlier run had reached detailed routing.
+- ``cfec_window_slot`` last ran with its pins on M4 and M5. It was left with
+  one M1 spacing violation between a gated clock net and a flop after the
+  fourth routing iteration, and the stubborn-tile iterations had not cleared
+  it after three and a half hours.
+- ``cfec_window_xbar`` failed in pin placement (6,521 ports against 2,980
+  positions on M4 and M5), before pins were allowed on M4 to M7. It no longer
+  carries the flips and has not been run since.
+- ``cfec_ram_1p`` in the window's shape is synthesized and meets setup and
+  hold at both corners (``make synth``), and its layout was stopped unfinished
+  when this release was made.
+- ``cfec_regs`` and ``cfec_deskew`` were in detailed routing, with the 75 ps
+  minimum input delay and the RTL of this release, when this release was
+  made.
+- ``cfec_commit_arbiter``, ``cfec_synd_store_slot`` and
+  ``cfec_synd_store_bypass`` have not been run.
