@@ -162,8 +162,8 @@ those of ``.ci/run`` as a whole.
      - 56 min 5 s
      -
 
-The six-core run of this release is the only whole run of its commit. After
-the aligner's waiver was moved with its line, only ``make coverage`` was
+The six-core run of this release is the only recorded whole run of its commit.
+After the aligner's waiver was moved with its line, only ``make coverage`` was
 repeated, on the same data, and it passed. Its ``make test`` passed 126 cases
 in 2,035 s.
 
@@ -211,8 +211,22 @@ testbench then runs that netlist in place of the RTL.
 Gate and DFG merging are turned off in the Verilator build, because they fold
 the crossbar's wide OR trees into single expressions, and gcc took over 8 GB
 on one such file at ``-O0``. Either check fails the target when a tool, the
-netlist or its PASS line is missing. The gate-level build and run took about
-25 minutes on two cores beside a CI run.
+netlist or its PASS line is missing.
+
+The reset testbench holds both resets low for 16 clocks with idle inputs and
+then requires ``tvalid``, ``tlast``, ``tuser``, ``tkeep`` and the status
+outputs to be 0 or 1 on each of the 256 clocks from the release, and on the
+reduced top also ``pready``, ``pslverr`` and ``irq``. The output stage
+(``make gate GATE_TOP=cfec_output_stage``) and the reduced top of this release
+(``make gate``) pass from the first clock after the release. A reduced netlist
+made before the output register's flags were reset failed with ``tlast`` and
+``tuser`` unknown on all 256 clocks, as it should.
+
+The Verilator check runs the top-level testbench on ``qpsk_noisy_n32`` (seed
+2) without its decoder probes. On the reduced netlist of this release it
+passed 48 frames and 2,755 beats bit for bit, with at most 172 clocks of
+latency. The build and run took about 25 minutes on two cores beside a CI
+run.
 
 Full-size arbiter testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -880,8 +894,8 @@ no smaller block for it. It has not been laid out.
      - 153,065
      - ``cfec_window_slot`` (8 copies of 10,352), ``cfec_window_xbar`` (its
        ten selects are 8,800), ``cfec_ram_1p`` (8 hard-decision stripes of
-       5,296) and ``cfec_ram_1r1w`` (the hold buffer, about 10,990). The
-       other 8,100 or so cells have no block.
+       5,296) and ``cfec_ram_1r1w`` (the hold buffer, 10,989). The other
+       8,100 or so cells have no block.
    * - Syndrome store
      - 1
      - 213,579
@@ -915,9 +929,10 @@ no smaller block for it. It has not been laid out.
      - ``cfec_regs``, whole
 
 The cell counts are from ``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``,
-except that of the output stage, which is flattened into the top. It and the
-macro counts are from the unit's own run, ``make synth SYN_BUILD=reduced
-SYN_TOP=<unit>``.
+except those of the output stage, which is flattened into the top, and the
+hold buffer. They and the macro counts are from the unit's own run, ``make
+synth SYN_BUILD=reduced SYN_TOP=<unit>``. The crossbar was 17,878 cells in an
+earlier reduced-top run, when it still carried the flips.
 
 The window's hard decisions and its hold buffer sit behind ``cfec_ram_1p`` and
 ``cfec_ram_1r1w``, which are below the macro limit at N = 32 and map to flops.
