@@ -64,9 +64,6 @@ of wall time for the N = 32 top level.
      - 720 s / 388 s / 2.6 GB
      - not finished
 
-In the last two-core CI run (CI runs) the full-size top-level model took
-1,151 s to build.
-
 Compile flags
 ~~~~~~~~~~~~~
 
@@ -91,10 +88,11 @@ Two other changes were tried outside the make targets and are not used:
 CI runs
 -------
 
-``.ci/run`` runs ``make lint elab test coverage formal mutants``. The runs
-below are on clean clones with an empty home and compiler cache unless the
-table says otherwise, on an 8-core machine with 24 GB. The wall times are
-those of ``.ci/run`` as a whole.
+``.ci/run`` runs ``make lint elab test coverage formal mutants``. The first
+row below is a ``make test`` run. The others ran ``.ci/run`` on clean clones
+with an empty home and compiler cache, except the two runs in the CI that
+landed a version and the second row, which had an empty compiler cache only.
+All ran on an 8-core machine with 24 GB.
 
 .. list-table::
    :header-rows: 1
@@ -110,8 +108,8 @@ those of ``.ci/run`` as a whole.
      - 30 to 60
      - 1 h
      - 2,003 s
-   * - ``taskset -c 0,1 .ci/run`` with an empty compiler cache, before the
-       proofs, coverage stimulus and mutant run were merged
+   * - ``taskset -c 0,1 .ci/run``, before the proofs, coverage stimulus and
+       mutant run were merged
      - 2
      - 42 at the start
      - stopped in ``make test``, after ``make lint`` and ``make elab`` had
@@ -174,11 +172,14 @@ coverage`` and ``make formal`` took about 9 minutes together (two proofs at a
 time, the store tasks 78 to 134 s each and ``flip_order`` 146 s) and ``make
 mutants`` about 9 minutes (29 rows passed). The split between targets is read
 from the order of the log, which has no time stamps. The full-size top-level
-model alone starts the top-level cases at N = 128. Memory bandwidth and the
-page cache were shared with the synthesis and test builds beside it, and
-``make test`` was given 8 GB because ``make elab`` ran beside it. The two-core
-and eight-core figures are for the version before this release's test
-changes, which added five N = 32 top-level cases of about 5 s each.
+model took 1,151 s to build, and it alone starts the top-level cases at
+N = 128.
+
+In that run, memory bandwidth and the page cache were shared with the
+synthesis and test builds beside it, and ``make test`` was given 8 GB because
+``make elab`` ran beside it. The last two-core run and the last landing CI on
+eight cores are for the version before this release's test changes, which
+added five N = 32 top-level cases of about 5 s each.
 
 Of the earlier runs, the two-core run of 1 h 43 min 44 s still built the
 full-size decoder in CI. It failed ``model_chain_factor_swing_n32`` because
@@ -193,8 +194,8 @@ test-full``. The smoke case last passed on the earlier flags (``-O2``), in the
 last full ``make test`` before it left CI, and has not been run on this
 release.
 
-Verification outside CI
------------------------
+Verification notes
+------------------
 
 Gate level
 ~~~~~~~~~~
@@ -586,13 +587,14 @@ takes 1.05 ns. There one OR5 drives 2,080 loads in 16 flip-row modules and
 takes 7.47 ns, because ABC maps one module at a time and does not buffer a net
 that crosses a module boundary. The flip rows add about 0.2 ns.
 
-The flip path has had two restructurings since. The tile decode moved into
-each slot, and then the arbiter merged the flips by slot and registered them.
-``make synth SYN_BUILD=full SYN_TOP=cfec_window_slot`` gives +1,108.6 ps at WC
-from the registered flip ports to the flip states, against -7,743.4 ps before.
-The store also added the same-clock commits after its selects. Both changes
-came after the fourth attempt, so the full-size top of this release has not
-been synthesized whole. A whole-top run takes about 1.5 hours with its timing
+The flip path has had two restructurings. The tile decode had moved into each
+slot before the fourth attempt. After it, the arbiter merged the flips by slot
+and registered them, which is measured at unit level only. ``make synth
+SYN_BUILD=full SYN_TOP=cfec_window_slot`` gives +1,108.6 ps at WC from the
+registered flip ports to the flip states, against -7,743.4 ps before. The
+store also added the same-clock commits after its selects. Both changes came
+after the fourth attempt, so the full-size top of this release has not been
+synthesized whole. A whole-top run takes about 1.5 hours with its timing
 and needs 10 GB or more beside the test builds.
 
 .. list-table::

@@ -156,10 +156,10 @@ described in the implementation notes. `make gate` is not part of CI.
 
 The full size goes through `make synth` only. `make pnr` lays out the reduced
 build (N = 32, 20 engines) unit by unit from the same config and SDC, because
-the reduced top is 556,001 cells. The window and the syndrome store go as
-their slots, crossbar, bypass and RAM wrappers, and every other unit whole,
-the commit arbiter too although it is 45,582 cells. Every run is described in
-Synthesis and Layout of the implementation notes.
+the reduced top is 556,001 cells. The window goes as its slot, its crossbar
+and its two RAM wrappers, the syndrome store as its slot and its bypass, and
+every other unit whole, the commit arbiter too although it is 45,582 cells.
+Every run is described in Synthesis and Layout of the implementation notes.
 
 | Run | Result |
 |---|---|
