@@ -179,7 +179,7 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Commit arbiter laid out whole above 40,000 cells | the arbiter is 45,582 cells at the reduced size, above the 40,000-cell mark, and `make pnr` lays it out whole. It has not been laid out yet. |
 | Layout of the reduced build not finished | 8 of the 17 blocks are clean. The tracker, the window slot, the crossbar, a hard-decision stripe, the registers and the deskew are unfinished, and the arbiter, the store slot and the store bypass have not been run. The combiner, the aligner and the engine bank have changed since their layouts. |
 | Window and store logic outside any block | about 8,100 cells of the window and 7,146 cells of the store are their own logic, which is not a module, so `make pnr` has no block for it. |
-| Input hold of two layouts at 75 ps | the combiner and the hold buffer were laid out with a minimum input delay of 250 ps, and the output stage's value is not recorded, so their input hold paths have not been checked at the SDC's 75 ps. |
+| Input hold of earlier layouts at 75 ps | the combiner and the hold buffer were laid out with a minimum input delay of 250 ps, and the output stage's value is not recorded, so their input hold paths have not been checked at the SDC's 75 ps. |
 | Port budgets between units | every block is timed with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The path from the arbiter's commit registers through its commit port logic into the store has not been timed end to end at full size. |
 | CI time | the requirements aim at half an hour for the six targets. The best run took 30 min 21 s on eight cores and the last landing CI 36 min 27 s, and this release's run took 56 min 5 s on six cores with layouts beside it. |
 | No whole clean CI run of the release commit | the six-core `.ci/run` of this release failed `make coverage` on a moved waiver, and only `make coverage` was repeated after the waiver was moved. |
