@@ -44,8 +44,43 @@ static int front_enabled(const cfec_chain_t *chain, int p) {
   return (chain->front_config.core_enable >> p) & 1;
 }
 
+/* INTERFACE RESET */
+/* The words that entered up to presetn's first low clock keep the ID bound
+   of the earlier set */
+static int id_bound(const cfec_chain_t *chain) {
+  if (chain->last_valid_entry <= chain->bound_until) return chain->bound_cores;
+  return cfec_config_cores(&chain->config);
+}
+
+static void reset_read_side(cfec_chain_t *chain) {
+  chain->bound_cores = cfec_config_cores(&chain->config);
+  chain->bound_until = chain->reset_clock;
+  cfec_config_reset(&chain->config);
+  chain->apply_pending = 0;
+  chain->reset_read_pending = 0;
+}
+
+/* The model decides a boundary CFEC_FRONT_DEPTH clocks before the design,
+   so the reset set is taken at a boundary whose last valid word entered
+   less than that before the first low clock. Without a boundary waiting it
+   is taken once the first low clock has passed. */
+static void take_interface_reset(cfec_chain_t *chain) {
+  int boundary = chain->read_state == CFEC_READ_SYNCED && chain->valid_clock == chain->read_time;
+  if (!chain->reset_read_pending) return;
+  if (boundary ? chain->last_valid_entry + CFEC_FRONT_DEPTH > chain->reset_clock
+               : chain->clock > chain->reset_clock) {
+    reset_read_side(chain);
+  }
+}
+
+/* A load due in the first low clock is dropped */
+static int load_dropped(const cfec_chain_t *chain, long load_clock) {
+  return chain->reset_read_pending && load_clock >= chain->reset_clock;
+}
+
 /* DATAPATH RESET */
 static void restart(cfec_chain_t *chain) {
+  chain->bound_until = LONG_MIN;
   cfec_tracker_reset(&chain->tracker, chain->n);
   for (int p = 0; p < CFEC_CORES; p++) {
     chain->stream[p].length = 0;
@@ -84,6 +119,7 @@ int cfec_chain_init(cfec_chain_t *chain, int n, const cfec_config_t *config) {
   if (!chain->decoder) return -1;
   if (cfec_output_init(&chain->output, n)) return -1;
   chain->resync_clock = -1;
+  chain->reset_clock = -1;
   restart(chain);
   chain->restarts = 0;
   chain->in_reset = 1;
@@ -105,12 +141,23 @@ void cfec_chain_free(cfec_chain_t *chain) {
 }
 
 /* LANE RECORDS */
-/* Frame of a count written in the lane's current lock, or -1 */
+/* The read side sees a lane's lock as it stood after the valid clocks before
+   its decision, which for a lock lost on misses is later than the aligner's
+   own state */
+static int read_epoch(const cfec_aligner_t *aligner, long before) {
+  int accepted_id;
+  return cfec_aligner_epoch_before(aligner, before, &accepted_id);
+}
+
+/* Frame of a count written before a valid clock in the lock that the read
+   side sees then, or -1 */
 static int find_record(const cfec_aligner_t *aligner, int frame_count, long before) {
-  if (aligner->state != CFEC_LOCK) return -1;
+  int epoch = read_epoch(aligner, before);
+  if (epoch < 0) return -1;
   for (int k = aligner->frame_total - 1; k >= 0; k--) {
     const cfec_aligned_frame_t *frame = &aligner->frames[k];
-    if (frame->lock_epoch != aligner->lock_epoch) return -1;
+    if (frame->lock_epoch > epoch) continue;
+    if (frame->lock_epoch < epoch) return -1;
     if (frame->frame_count == frame_count && frame->data_clock >= 0 &&
         frame->data_clock < before) {
       return k;
@@ -135,23 +182,26 @@ static void mark_unlocked(cfec_aligner_t *aligner, int epoch, long clock) {
   }
 }
 
-/* Logical lane mapping of the lanes that are locked now. A duplicate or an
-   ID outside the enabled cores maps nothing. */
-static void map_lanes(cfec_chain_t *chain, int mapped[CFEC_CORES]) {
-  int cores = cfec_config_cores(&chain->config);
+/* Logical lane mapping of the lanes that are locked at a decision. A
+   duplicate or an ID outside the enabled cores maps nothing. */
+static void map_lanes(cfec_chain_t *chain, long now, int mapped[CFEC_CORES]) {
+  int cores = id_bound(chain);
   int users[CFEC_CORES] = {0};
   int alarm = 0;
 
   for (int l = 0; l < CFEC_CORES; l++) mapped[l] = -1;
   for (int p = 0; p < CFEC_CORES; p++) {
-    const cfec_aligner_t *aligner = &chain->aligner[p];
-    if (!lane_enabled(chain, p) || aligner->state != CFEC_LOCK || aligner->accepted_id < 0) continue;
-    if (aligner->accepted_id >= cores) {
+    int id;
+    if (!lane_enabled(chain, p) || cfec_aligner_epoch_before(&chain->aligner[p], now, &id) < 0 ||
+        id < 0) {
+      continue;
+    }
+    if (id >= cores) {
       alarm = 1;
       continue;
     }
-    users[aligner->accepted_id]++;
-    mapped[aligner->accepted_id] = p;
+    users[id]++;
+    mapped[id] = p;
   }
   for (int l = 0; l < CFEC_CORES; l++) {
     if (users[l] > 1) {
@@ -185,6 +235,10 @@ static void switch_front(cfec_chain_t *chain) {
       chain->lock_losses += changed && lane_enabled(chain, p);
     }
     cfec_aligner_hunt(aligner, chain->stream[p].length);
+
+    /* The first word under the new settings also ends a lock lost on misses
+       whose data clock 0 has not arrived */
+    if (aligner->left_clock == LONG_MAX) aligner->left_clock = chain->valid_clock;
   }
 }
 
@@ -198,19 +252,37 @@ static void apply_config(cfec_chain_t *chain, int at_boundary) {
   chain->front_switch = at_boundary ? chain->last_valid_entry + CFEC_FRONT_DEPTH + 1 : chain->clock + 1;
 }
 
+/* The design loads CFEC_FRONT_DEPTH clocks after the last valid word of the
+   frame entered */
+static void load_at_boundary(cfec_chain_t *chain) {
+  if (!chain->apply_pending) return;
+  if (load_dropped(chain, chain->last_valid_entry + CFEC_FRONT_DEPTH)) {
+    chain->apply_pending = 0;
+    return;
+  }
+  apply_config(chain, 1);
+}
+
 void cfec_chain_apply(cfec_chain_t *chain, const cfec_config_t *config) {
-  if (chain->apply_pending) return;
+  /* An apply written before an announced presetn would be pending at it */
+  if (chain->apply_pending || chain->reset_clock >= chain->clock) return;
   chain->pending_config = *config;
   chain->apply_pending = 1;
 }
 
 void cfec_chain_interface_reset(cfec_chain_t *chain, long first_clock) {
-  if (chain->front_pending && chain->front_switch <= first_clock) switch_front(chain);
-  cfec_config_reset(&chain->config);
-  chain->apply_pending = 0;
-  chain->front_next = chain->config;
+  chain->reset_clock = first_clock;
+  chain->reset_front_pending = 1;
+  chain->reset_read_pending = 1;
+}
+
+/* The reset set reaches the words from the clock after the first low clock */
+static void reset_front(cfec_chain_t *chain) {
+  if (chain->front_pending && chain->front_switch <= chain->reset_clock) switch_front(chain);
+  cfec_config_reset(&chain->front_next);
   chain->front_pending = 1;
-  chain->front_switch = first_clock + 1;
+  chain->front_switch = chain->reset_clock + 1;
+  chain->reset_front_pending = 0;
 }
 
 void cfec_chain_resync(cfec_chain_t *chain) {
@@ -222,13 +294,15 @@ static const cfec_read_frame_t *previous_read(const cfec_chain_t *chain) {
   return chain->read_total > 0 ? &chain->reads[chain->read_total - 1] : NULL;
 }
 
-/* Newest frame start written in the lane's current lock before a valid clock,
-   or -1 */
+/* Newest frame start written before a valid clock in the lock that the read
+   side sees then, or -1 */
 static int newest_start(const cfec_aligner_t *aligner, long before) {
-  if (aligner->state != CFEC_LOCK) return -1;
+  int epoch = read_epoch(aligner, before);
+  if (epoch < 0) return -1;
   for (int k = aligner->frame_total - 1; k >= 0; k--) {
     const cfec_aligned_frame_t *frame = &aligner->frames[k];
-    if (frame->lock_epoch != aligner->lock_epoch) return -1;
+    if (frame->lock_epoch > epoch) continue;
+    if (frame->lock_epoch < epoch) return -1;
     if (frame->data_clock >= 0 && frame->data_clock < before) return k;
   }
   return -1;
@@ -289,7 +363,7 @@ static int decide_sources(cfec_chain_t *chain, cfec_read_frame_t *read, int reco
   int served = 0;
 
   *lowest_lead = LONG_MAX;
-  map_lanes(chain, mapped);
+  map_lanes(chain, read->read_time, mapped);
   for (int l = 0; l < CFEC_CORES; l++) {
     read->source[l] = -1;
     record[l] = -1;
@@ -369,7 +443,7 @@ static void frame_boundary(cfec_chain_t *chain) {
 
   if (resync) {
     start_search(chain);
-    if (chain->apply_pending) apply_config(chain, 1);
+    load_at_boundary(chain);
     return;
   }
 
@@ -381,7 +455,7 @@ static void frame_boundary(cfec_chain_t *chain) {
   chain->discontinuity_pending = 0;
   chain->next_frame = (chain->next_frame + 1) & 0xFFFF;
   chain->read_time = now + frame_clocks(chain, read.cores);
-  if (chain->apply_pending) apply_config(chain, 1);
+  load_at_boundary(chain);
 }
 
 /* Frame starts written in this valid clock drive the synchronization */
@@ -391,10 +465,12 @@ static void synchronize(cfec_chain_t *chain) {
 
   for (int p = 0; p < CFEC_CORES; p++) {
     const cfec_aligner_t *aligner = &chain->aligner[p];
-    if (!lane_enabled(chain, p) || aligner->state != CFEC_LOCK) continue;
+    int epoch = read_epoch(aligner, now + 1);
+    if (!lane_enabled(chain, p) || epoch < 0) continue;
     for (int k = aligner->frame_total - 1; k >= 0; k--) {
       const cfec_aligned_frame_t *frame = &aligner->frames[k];
-      if (frame->lock_epoch != aligner->lock_epoch) break;
+      if (frame->lock_epoch > epoch) continue;
+      if (frame->lock_epoch < epoch) break;
       if (frame->data_clock >= 0 && frame->data_clock < now) break;
       if (frame->data_clock != now || frame->frame_count < 0) continue;
       if (chain->read_state == CFEC_READ_SEARCH && now >= chain->search_from) {
@@ -509,15 +585,31 @@ void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t
 
   if (!rst_n) {
     if (!chain->in_reset) restart(chain);
+
+    /* presetn announced across rst_n is taken at once */
+    if (chain->reset_read_pending) {
+      reset_read_side(chain);
+      chain->bound_until = LONG_MIN;
+      chain->front_config = chain->config;
+      chain->front_pending = 0;
+      chain->reset_front_pending = 0;
+    }
     chain->in_reset = 1;
     return;
   }
   chain->in_reset = 0;
 
+  /* presetn */
+  if (chain->reset_front_pending && chain->clock > chain->reset_clock) reset_front(chain);
+  take_interface_reset(chain);
+
   if (chain->front_pending && chain->clock >= chain->front_switch) switch_front(chain);
 
   /* Apply in the next clock while the read side is not synchronized */
-  if (chain->apply_pending && chain->read_state != CFEC_READ_SYNCED) apply_config(chain, 0);
+  if (chain->apply_pending && chain->read_state != CFEC_READ_SYNCED) {
+    if (load_dropped(chain, chain->clock)) chain->apply_pending = 0;
+    else apply_config(chain, 0);
+  }
   if (!in->valid) {
     chain->clock++;
     return;
@@ -525,6 +617,7 @@ void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t
 
   if (chain->read_state == CFEC_READ_SYNCED && chain->valid_clock == chain->read_time) {
     frame_boundary(chain);
+    take_interface_reset(chain);
   }
 
   /* Combiner, tracker and aligners */

@@ -41,6 +41,11 @@ typedef struct cfec_chain {
   cfec_config_t config;         /* active set */
   cfec_config_t pending_config;
   int apply_pending;
+  long reset_clock;             /* first clock with presetn low, -1 none announced */
+  int reset_front_pending;
+  int reset_read_pending;
+  int bound_cores;              /* ID bound of the words that entered up to bound_until */
+  long bound_until;
   cfec_config_t front_config;   /* settings of the samples entering now */
   cfec_config_t front_next;
   int front_pending;
@@ -101,8 +106,11 @@ void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t
 /* Shadow set moved to the active set at the next read-side frame boundary */
 void cfec_chain_apply(cfec_chain_t *chain, const cfec_config_t *config);
 
-/* presetn low from first_clock. The reset set governs the words from the next
-   clock, and a load that has not reached the words by then is dropped. */
+/* presetn will be low from first_clock on, which must not be before the
+   clock of the next step. The reset set governs the words from the clock
+   after it. The read side takes it at its first boundary after first_clock,
+   which it handles up to CFEC_FRONT_DEPTH clocks earlier, so the reset must
+   be announced before then. A load due in first_clock is dropped. */
 void cfec_chain_interface_reset(cfec_chain_t *chain, long first_clock);
 
 /* CTRL.RESYNC */

@@ -152,9 +152,14 @@ void cfec_dpi_hold(int on) { dpi_hold = on; }
 
 void cfec_dpi_resync(void) { cfec_chain_resync(&dpi_chain); }
 
-/* Called between the model's step for the first clock in which the design
-   samples presetn low and the step after it */
-void cfec_dpi_interface_reset(void) { cfec_chain_interface_reset(&dpi_chain, dpi_chain.clock - 1); }
+/* Called before a model step. The design first samples presetn low with the
+   word of the step lead clocks later. */
+void cfec_dpi_interface_reset(int lead) {
+  cfec_chain_interface_reset(&dpi_chain, dpi_chain.clock + lead);
+}
+
+/* 1 when the last step was that of the announced first low clock */
+int cfec_dpi_interface_reset_due(void) { return dpi_chain.reset_clock == dpi_chain.clock - 1; }
 
 /* READ SIDE */
 /* Stream frames finished before the last rst_n */

@@ -352,7 +352,13 @@ void cfec_aligner_reset(cfec_aligner_t *aligner) {
 }
 
 void cfec_aligner_hunt(cfec_aligner_t *aligner, long position) {
-  if (aligner->state == CFEC_LOCK) aligner->lock_lost_events++;
+  if (aligner->state == CFEC_LOCK) {
+    aligner->lock_lost_events++;
+    aligner->left_epoch = aligner->lock_epoch;
+    aligner->left_id = aligner->accepted_id;
+    aligner->left_symbol = LONG_MAX;
+    aligner->left_clock = LONG_MAX;
+  }
   aligner->state = CFEC_HUNT;
   aligner->position = position;
   aligner->count = 0;
@@ -361,6 +367,21 @@ void cfec_aligner_hunt(cfec_aligner_t *aligner, long position) {
   aligner->candidate_run = 0;
   aligner->accepted_id = -1;
   aligner->have_count = 0;
+}
+
+int cfec_aligner_epoch_before(const cfec_aligner_t *aligner, long before, int *accepted_id) {
+  if (aligner->left_epoch && aligner->left_clock >= before) {
+    *accepted_id = aligner->left_id;
+    return aligner->left_epoch;
+  }
+  *accepted_id = aligner->accepted_id;
+  return aligner->state == CFEC_LOCK ? aligner->lock_epoch : -1;
+}
+
+/* End of a lock lost on misses, once the word of its missed data clock 0 is in */
+static void resolve_left_clock(cfec_aligner_t *aligner, const cfec_symbol_stream_t *stream) {
+  if (aligner->left_clock != LONG_MAX || aligner->left_symbol >= stream->length) return;
+  aligner->left_clock = stream->clock[aligner->left_symbol];
 }
 
 void cfec_aligner_free(cfec_aligner_t *aligner) {
@@ -443,6 +464,8 @@ void cfec_aligner_advance(cfec_aligner_t *aligner, const cfec_config_t *config,
                           const cfec_geometry_t *geometry, const cfec_symbol_stream_t *stream) {
   long frame_length = cfec_frame_symbols(geometry, config->modulation, cfec_config_cores(config));
 
+  resolve_left_clock(aligner, stream);
+
   /* Complete data-clock stamps of recent frames */
   for (int k = aligner->frame_total - 1; k >= 0 && aligner->frames[k].data_clock < 0; k--) {
     aligner->frames[k].data_clock =
@@ -486,7 +509,11 @@ void cfec_aligner_advance(cfec_aligner_t *aligner, const cfec_config_t *config,
     } else {
       aligner->misses = match ? 0 : aligner->misses + 1;
       if (aligner->misses >= cfec_at_least_one(config->unlock_count)) {
+        /* The search goes on from here, but the lock ends only with the word
+           that holds data clock 0 of the missed frame */
         cfec_aligner_hunt(aligner, at + 1);
+        aligner->left_symbol = at + cfec_overhead_symbols(config->modulation);
+        resolve_left_clock(aligner, stream);
       } else {
         record_frame(aligner, config, geometry, stream, at, match);
         aligner->expected = at + frame_length;

@@ -172,6 +172,10 @@ typedef struct cfec_aligner {
   int candidate_run;
   int accepted_id;
   int lock_lost_events;
+  int left_epoch;        /* lock that ended last, 0 none */
+  int left_id;           /* its accepted ID */
+  long left_symbol;      /* first data symbol of the missed frame */
+  long left_clock;       /* valid clock in which that lock ended, LONG_MAX until known */
   cfec_aligned_frame_t *frames;
   int frame_total;
   int frame_capacity;
@@ -194,6 +198,10 @@ void cfec_aligner_reset(cfec_aligner_t *aligner);
 
 /* Back to hunt at once, as on a change of modulation or core count */
 void cfec_aligner_hunt(cfec_aligner_t *aligner, long position);
+
+/* Lock epoch and accepted ID that a decision sees when it takes the valid
+   clocks before a given one. The epoch is -1 when the lane is unlocked then. */
+int cfec_aligner_epoch_before(const cfec_aligner_t *aligner, long before, int *accepted_id);
 void cfec_aligner_free(cfec_aligner_t *aligner);
 
 /* Test every frame offset whose 32 overhead symbols are in the stream */

@@ -102,6 +102,8 @@ module cfec_top_tb;
   bit             datapath_hold;  // sequence request to hold rst_n low
   bit             model_rst_n;
   bit             model_presetn;
+  bit             presetn_notice;  // presetn falls FRONT_DEPTH clocks after this is set
+  bit             model_notice;
   int             backpressure_percent;
   longint         tready_low_clock;
   longint         tready_low_clocks;
@@ -128,6 +130,9 @@ module cfec_top_tb;
   longint resync_clock;  // clock of the model's last resynchronization decision
   longint resyncs_seen;
   longint model_apply_clock;  // clock whose model step takes a timed apply first
+  longint frame_end_clock;  // clock whose model step takes the current frame's last valid word
+  longint last_frame_end;  // the same for the last frame that has ended, -1 none
+  int presetn_after_frame;  // +presetn_after_frame=K, -1 off
 
   // Reads of the model's read side, for +expect_decoded
   typedef struct {
@@ -154,11 +159,23 @@ module cfec_top_tb;
       next_rst_n = !datapath_hold;
       if (clock_count == model_apply_clock) apply_model_mode();
 
-      // presetn is taken here and not where it is driven, so the model sees it
-      // after its step for the first low clock whatever the process order
-      if (model_presetn && !presetn) cfec_dpi_interface_reset();
+      // The model's read side decides a frame FRONT_DEPTH clocks before the
+      // design's, so the sequence gives notice of presetn that much ahead.
+      // Notice and presetn are taken here and not where they are driven, so
+      // that the order of processes does not matter. The notice is seen one
+      // clock after it is set.
+      if (presetn_notice && !model_notice) cfec_dpi_interface_reset(int'(FRONT_DEPTH) - 1);
+      model_notice <= presetn_notice;
+      if (model_presetn && !presetn) check_presetn_fall();
       model_presetn <= presetn;
       cfec_dpi_clock(int'(next_rst_n), next_valid, next_strobe, next_i, next_q, next_factor);
+
+      // Frame ends of the read side, assuming no idle clocks
+      if (cfec_dpi_next_boundary() >= 0) begin
+        frame_end_clock <= clock_count + cfec_dpi_next_boundary() - cfec_dpi_valid_clock();
+        if (next_valid && cfec_dpi_next_boundary() == cfec_dpi_valid_clock())
+          last_frame_end <= clock_count;
+      end
       if (cfec_dpi_event(0) != resyncs_seen) begin
         resyncs_seen <= cfec_dpi_event(0);
         resync_clock <= clock_count;
@@ -360,6 +377,9 @@ module cfec_top_tb;
     beat_t mark;
     mark = '{kind: BEAT_DATA, default: '0};
     mark.kind = BEAT_INTERFACE_RESET;
+    presetn_notice <= 1'b1;
+    repeat (int'(FRONT_DEPTH)) @(posedge clk);
+    presetn_notice <= 1'b0;
     presetn <= 1'b0;
     @(posedge clk);
     scoreboard.push(mark);
@@ -369,6 +389,28 @@ module cfec_top_tb;
     program_case();
     stream_start_clock = clock_count;
   endtask
+
+  // Called in the clock after presetn's first low clock, before the model's step
+  function automatic void check_presetn_fall();
+    longint after;
+    if (cfec_dpi_interface_reset_due() == 0) fail("presetn fell in a clock the model was not told of");
+    if (last_frame_end < 0) return;
+    after = clock_count - 1 - last_frame_end;
+    $display("%t presetn first low %0d clocks after the last valid word of a frame", $time, after);
+    if (presetn_after_frame >= 0 && after != longint'(presetn_after_frame)) begin
+      fail($sformatf("presetn fell %0d clocks after a frame's last valid word, not %0d", after,
+                     presetn_after_frame));
+    end
+  endfunction
+
+  // presetn falls at the case's clock, or with +presetn_after_frame=K K clocks
+  // after the last valid word of the first frame to end from that clock on
+  function automatic bit interface_reset_due(longint reset_clock);
+    if (reset_clock < 0 || clock_count < reset_clock - FRONT_DEPTH) return 1'b0;
+    if (presetn_after_frame < 0) return 1'b1;
+    return cfec_dpi_next_boundary() >= 0 &&
+        clock_count == frame_end_clock + longint'(presetn_after_frame) - FRONT_DEPTH;
+  endfunction
 
   task automatic check_id_access();
     logic [31:0] data;
@@ -771,6 +813,10 @@ module cfec_top_tb;
     datapath_hold     = 1'b1;
     model_rst_n       = 1'b0;
     model_presetn     = 1'b0;
+    presetn_notice    = 1'b0;
+    model_notice      = 1'b0;
+    frame_end_clock   = -1;
+    last_frame_end    = -1;
     model_open        = 1'b0;
     rst_n             = 1'b0;
     presetn           = 1'b0;
@@ -800,6 +846,7 @@ module cfec_top_tb;
     gap_apply_state   = 0;
     timed_reset_done  = 1'b0;
     if (!$value$plusargs("gap_apply=%d", gap_apply)) gap_apply = -1;
+    if (!$value$plusargs("presetn_after_frame=%d", presetn_after_frame)) presetn_after_frame = -1;
     if (!$value$plusargs("reset_after_resync=%d", reset_after_resync)) reset_after_resync = -1000;
     expect_decoded     = $test$plusargs("expect_decoded");
     expect_no_id_alarm = $test$plusargs("expect_no_id_alarm");
@@ -850,7 +897,7 @@ module cfec_top_tb;
                  clock_count + 2 - (resync_clock + FRONT_DEPTH + DECISION_CLOCKS));
         timed_reset_done = 1'b1;
         datapath_reset();
-      end else if (interface_reset_clock >= 0 && clock_count >= interface_reset_clock) begin
+      end else if (interface_reset_due(interface_reset_clock)) begin
         interface_reset_clock = -interface_reset_clock;
         interface_reset();
       end else begin
@@ -866,6 +913,7 @@ module cfec_top_tb;
     if (cfec_dpi_case("resync_frame") >= 0 && !resynced) fail("the resync of the case never went out");
     if (gap_apply >= 0 && gap_apply_state != 2) fail("the apply in the synchronization gap never went out");
     if (reset_after_resync != -1000 && !timed_reset_done) fail("the timed rst_n never went out");
+    if (presetn_after_frame >= 0 && interface_reset_clock >= 0) fail("the timed presetn never went out");
 
     // Status and counters, with the input held and the sink running free
     backpressure_percent = 0;
