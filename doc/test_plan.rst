@@ -489,9 +489,24 @@ counters at the end.
        ``top_qpsk_presetn_after_load_n32``, ``top_qpsk_rst_in_apply_n32``,
        ``top_qpsk_rst_at_load_n32``
      -
+   * - ``presetn`` 0, 1, 7 and 8 clocks after the last valid word of a frame
+       with a read margin of 20, so that the reset margin resynchronizes at
+       the next boundary except at 8, and 4 clocks after a three-core frame.
+       In the last case the frames around the reset are erased, so the sink
+       cannot tell a three-core timing of the next frame from a four-core one.
+     - ``top_qpsk_presetn_at_frame_end_n32``,
+       ``top_qpsk_presetn_after_frame_n32``,
+       ``top_qpsk_presetn_after_frame_late_n32``,
+       ``top_qpsk_presetn_at_boundary_n32``,
+       ``top_qpsk_presetn_three_core_frame_n32``
+     -
    * - a port at the skew limit that repeats 8 DP symbols (spread of 34
        clocks, all lanes in time), and a port 8 clocks past the limit
      - ``top_qpsk_slip_repeat_n32``, ``top_qpsk_skew_overflow_n32``
+     -
+   * - a lane one clock late that misses a frame start with ``UNLOCK_CNT``
+       at 1, and is still locked and late at the read time of that frame
+     - ``top_qpsk_late_unlock_n32``
      -
    * - a change to three cores and back to four under traffic, with every
        frame between the disturbances decoded, in QPSK and in 16QAM with

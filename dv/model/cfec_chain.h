@@ -106,11 +106,10 @@ void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t
 /* Shadow set moved to the active set at the next read-side frame boundary */
 void cfec_chain_apply(cfec_chain_t *chain, const cfec_config_t *config);
 
-/* presetn will be low from first_clock on, which must not be before the
-   clock of the next step. The reset set governs the words from the clock
-   after it. The read side takes it at its first boundary after first_clock,
-   which it handles up to CFEC_FRONT_DEPTH clocks earlier, so the reset must
-   be announced before then. A load due in first_clock is dropped. */
+/* presetn low from first_clock. The reset set governs the words from the
+   next clock, and a load due in first_clock is dropped. The call must come
+   before the step for clock first_clock - CFEC_FRONT_DEPTH + 2, the first
+   that can decide a boundary which the design decides after first_clock. */
 void cfec_chain_interface_reset(cfec_chain_t *chain, long first_clock);
 
 /* CTRL.RESYNC */

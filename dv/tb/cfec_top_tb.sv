@@ -393,7 +393,8 @@ module cfec_top_tb;
   // Called in the clock after presetn's first low clock, before the model's step
   function automatic void check_presetn_fall();
     longint after;
-    if (cfec_dpi_interface_reset_due() == 0) fail("presetn fell in a clock the model was not told of");
+    if (cfec_dpi_interface_reset_due() == 0)
+      fail("presetn fell in a clock the model was not told of");
     if (last_frame_end < 0) return;
     after = clock_count - 1 - last_frame_end;
     $display("%t presetn first low %0d clocks after the last valid word of a frame", $time, after);
@@ -913,7 +914,8 @@ module cfec_top_tb;
     if (cfec_dpi_case("resync_frame") >= 0 && !resynced) fail("the resync of the case never went out");
     if (gap_apply >= 0 && gap_apply_state != 2) fail("the apply in the synchronization gap never went out");
     if (reset_after_resync != -1000 && !timed_reset_done) fail("the timed rst_n never went out");
-    if (presetn_after_frame >= 0 && interface_reset_clock >= 0) fail("the timed presetn never went out");
+    if (presetn_after_frame >= 0 && interface_reset_clock >= 0)
+      fail("the timed presetn never went out");
 
     // Status and counters, with the input held and the sink running free
     backpressure_percent = 0;

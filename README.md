@@ -580,8 +580,6 @@ The blocks not yet in the table stand as follows:
 | Threshold lag on a factor step | the factor strobed with a group sets the thresholds of the next group (Channel-quality tracker), so a step in the enhancement factor is quantized one group late, and two groups late after a group shorter than 8 valid clocks. At σ² = 1,024 a doubling of the factor marks wrong bits reliable at about 3e-5 for that group. Groups shorter than 16 valid clocks also bias E low, and repeated groups of fewer than 8 valid clocks never leave the reset set. Design review row R16. |
 | Reliability marks at LLR 16 | `make sweep` puts the double-precision threshold with marks at LLR 12 about 0.04 dB lower (7.608 against 7.648 dB). The mark level follows the quantizer thresholds 4, 8 and 16, chosen so that a wrong bit is almost never marked. |
 | Equal erased frames in the scoreboard | after an output truncation the scoreboard pairs the design's frames with the model's by whole frames in stream order. Inside a run of identical erased frames a lost or duplicated frame cannot be seen in the data, and only the comparison of `OUT_TRUNCATIONS` and `OUT_DROPPED_BEATS` at the end of a case catches it. After `rst_n` the first frame whose first beat matches is still taken. |
-| Unlock time of a lane in the model | a lane that unlocks on missed frame starts writes every data clock before the missed start, because the miss is judged with the word that holds data clock 0 of the missed frame (Deskew and lane reorder in the specification), and the model writes by that rule. For the read side's decisions, however, the model treats the lane as unlocked as soon as the alignment word and marker are in, which is earlier than that word. This can matter only for a lane that was already late, and no case of the suite shows a difference. |
-| `presetn` just after a frame's last word | the model's read side runs 8 clocks ahead of the design's and learns of `presetn` only in its first low clock, so a frame whose last valid word entered 1 to 7 clocks before `presetn` falls would be decided with the earlier set in the model and with the reset set in the design. No case of the suite hits this window. Closing it needs the testbench to pass `presetn` to the model 8 clocks early. `top_qpsk_presetn_at_load_n32` (4 clocks after an apply's load) passes since a stopped core leaves lock at its first stopped clock, however short the stop (Configuration and apply in the specification). |
 | Proof times on a small machine | `make formal` runs at most as many tasks as there are cores, each in one process with a limit of 600 s, and a task that reaches it fails. In the two-core CI run every task passed with two at a time (store tasks 78 to 134 s, `flip_order` 146 s), and at a load average of about 30 the store tasks took up to 549 s. A two-core machine that is also busy with other work can still reach the limit. |
 | ID bound at the unsynchronized timer | a stopped core's aligner starts in hunt when it is enabled again, in the design and the model. Cases enable a stopped core again under traffic with four and three cores (`top_qpsk_core_count_return_n32`, `top_qam16_core_count_return_n32`, `top_qpsk_core_swap_noise_n32`, `top_qpsk_core_swap_id_n32`, `top_qam16_core_swap_skew_n32`, `top_qpsk_presetn_at_load_n32`) and check that `ID_ALARM` stays clear. The model checks core IDs only at synchronized frame decisions, so the ID bound at boundaries of the unsynchronized timer is checked by `deskew_n32` and by the absence of `ID_ALARM` in `top_qpsk_gap_apply*_n32` only. |
 | Full-size arbiter only in a unit case | the N = 32 cases never reach the budget scan, because every lane of a bank is one of the four that are always admitted. CI checks the grouped scan with `arbiter_budget` (the full-size scan against a lane-by-lane reference on 50,000 random vectors) and through the full-size decoder and top-level cases. The full-size arbiter testbench (`dv/unit/arbiter/arbiter.mk` at N = 128) takes about 40 minutes to build and is run by hand only. It passed after the scan was restructured, and has not been run on the two-stage arbiter. |
