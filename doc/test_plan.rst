@@ -491,7 +491,8 @@ counters at the end.
      -
    * - ``presetn`` 0, 1, 7 and 8 clocks after the last valid word of a frame
        with a read margin of 20, so that the reset margin resynchronizes at
-       the next boundary except at 8, and 4 clocks after a three-core frame.
+       the next boundary (at 8 one boundary later), and 4 clocks after a
+       three-core frame.
        In the last case the frames around the reset are erased, so the sink
        cannot tell a three-core timing of the next frame from a four-core one.
      - ``top_qpsk_presetn_at_frame_end_n32``,
