@@ -190,7 +190,5 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Threshold lag on a factor step | the factor strobed with a group sets the thresholds of the next group (Channel-quality tracker in the specification), so a step in the enhancement factor is quantized one group late, and two groups late after a group shorter than 8 valid clocks. At σ² = 1,024 a doubling of the factor marks wrong bits reliable at about 3e-5 for that group, computed as Q(4). Groups shorter than 16 valid clocks also bias E low, and repeated groups of fewer than 8 valid clocks never leave the reset set (the factor-step row of the design review). |
 | Reliability marks at LLR 16 | the default `make sweep` run, before the sweep's seeding changed, put the double-precision threshold with marks at LLR 12 about 0.04 dB lower (7.608 against 7.648 dB). The mark level follows the quantizer thresholds 4, 8 and 16, chosen so that a wrong bit is almost never marked. |
 | Equal erased frames in the scoreboard | after an output truncation the scoreboard pairs the design's frames with the model's by whole frames in stream order. Inside a run of identical erased frames a lost or duplicated frame cannot be seen in the data, and only the comparison of `OUT_TRUNCATIONS` and `OUT_DROPPED_BEATS` at the end of a case catches it. After `rst_n` the first frame whose first beat matches is still taken. |
-| Unlock time of a lane in the model | a lane that unlocks on missed frame starts writes every data clock before the missed start, because the miss is judged with the word that holds data clock 0 of the missed frame (Deskew and lane reorder in the specification), and the model writes by that rule. For the read side's decisions, however, the model treats the lane as unlocked as soon as the alignment word and marker are in, which is earlier than that word. This can matter only for a lane that was already late, and no case of the suite shows a difference. |
-| `presetn` just after a frame's last word | the model's read side runs 8 clocks ahead of the design's and learns of `presetn` only in its first low clock, so a frame whose last valid word entered 1 to 7 clocks before `presetn` falls would be decided with the earlier set in the model and with the reset set in the design. No case of the suite hits this window. Closing it needs the testbench to pass `presetn` to the model 8 clocks early. `top_qpsk_presetn_at_load_n32` (4 clocks after an apply's load) passes since a stopped core leaves lock at its first stopped clock, however short the stop (Configuration and apply in the specification). |
 | Proof times on a small machine | `make formal` runs at most as many tasks as there are cores, each with a limit of 600 s, and a task that reaches it fails. At a load average of about 30 the store tasks took up to 549 s, so a busy two-core machine can still reach the limit. |
 | ID bound at the unsynchronized timer | the model checks core IDs only at synchronized frame decisions, so the ID bound at boundaries of the unsynchronized timer is checked only by `deskew_n32` and by the absence of `ID_ALARM` in `top_qpsk_gap_apply*_n32`. A stopped core's aligner starts in hunt when it is enabled again, in the design and the model, and six cases check that `ID_ALARM` stays clear when it is (`top_qpsk_core_count_return_n32`, `top_qam16_core_count_return_n32`, `top_qpsk_core_swap_noise_n32`, `top_qpsk_core_swap_id_n32`, `top_qam16_core_swap_skew_n32`, `top_qpsk_presetn_at_load_n32`). |
