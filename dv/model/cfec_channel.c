@@ -171,6 +171,25 @@ static int parse_ints(const char *text, int *values, int count) {
   return parsed;
 }
 
+/* flip_bit FRAME BLOCK ROW COLUMN, for a row and column of the case's size
+   given before it */
+static int parse_flip(cfec_case_t *spec, const char *text) {
+  int values[4];
+  cfec_bit_flip_t *flip;
+
+  if (parse_ints(text, values, 4) != 4 || spec->flip_total == CFEC_MAX_FLIPS) return 1;
+  if (values[0] < 0 || values[1] < 0 || values[1] >= CFEC_BLOCKS_PER_FRAME || values[2] < 0 ||
+      values[2] >= spec->n || values[3] < 0 || values[3] >= spec->n) {
+    return 1;
+  }
+  flip = &spec->flip[spec->flip_total++];
+  flip->frame = values[0];
+  flip->block = values[1];
+  flip->row = values[2];
+  flip->column = values[3];
+  return 0;
+}
+
 int cfec_case_load(cfec_case_t *spec, const char *path) {
   FILE *file = fopen(path, "r");
   char line[256];
@@ -226,6 +245,7 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     else if (!strcmp(key, "spoil_core")) spec->spoil_core = number;
     else if (!strcmp(key, "stall_frame")) spec->stall_frame = number;
     else if (!strcmp(key, "stall_block")) spec->stall_block = number;
+    else if (!strcmp(key, "flip_bit")) errors += parse_flip(spec, value);
     else if (!strcmp(key, "spoil_first")) spec->spoil_first = number;
     else if (!strcmp(key, "spoil_last")) spec->spoil_last = number;
     else if (!strcmp(key, "apply_frame")) spec->apply_frame = number;
@@ -276,6 +296,13 @@ static void stream_reserve(cfec_tx_stream_t *stream, long length) {
 static void put_overhead_word(uint8_t *symbols, uint64_t word) {
   for (int i = 0; i < 16; i++) {
     for (int j = 0; j < 4; j++) symbols[i] |= (uint8_t)(((word >> (4 * i + j)) & 1) << (2 * j));
+  }
+}
+
+static void flip_chosen_bits(const cfec_case_t *spec, int frame, int n, uint8_t *rows) {
+  for (int k = 0; k < spec->flip_total; k++) {
+    const cfec_bit_flip_t *flip = &spec->flip[k];
+    if (flip->frame == frame) rows[(flip->block * n + flip->row) * n + flip->column] ^= 1;
   }
 }
 
@@ -336,6 +363,8 @@ static void generate_frame(cfec_channel_t *channel) {
       }
     }
   }
+
+  flip_chosen_bits(spec, f, n, rows);
 
   /* Interleaver inverse into tributary streams */
   int stream_bits = data_clocks * geometry->trib_bits;

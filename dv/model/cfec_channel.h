@@ -21,6 +21,16 @@ double cfec_random_uniform(cfec_random_t *random);
 double cfec_random_gaussian(cfec_random_t *random);
 
 /* CASE */
+#define CFEC_MAX_FLIPS 16
+
+/* One coded bit flipped after encoding, at full amplitude */
+typedef struct cfec_bit_flip {
+  int frame;                   /* transmitter frame */
+  int block;
+  int row;
+  int column;
+} cfec_bit_flip_t;
+
 typedef struct cfec_case {
   char name[64];
   char seed[64];
@@ -58,6 +68,8 @@ typedef struct cfec_case {
   int spoil_last;
   int stall_frame;             /* transmitter frame and block with a 3 by 3 error grid */
   int stall_block;
+  int flip_total;              /* chosen bit flips, one flip_bit line each */
+  cfec_bit_flip_t flip[CFEC_MAX_FLIPS];
 
   /* Testbench controls */
   int backpressure_percent;

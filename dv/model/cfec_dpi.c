@@ -296,6 +296,24 @@ long long cfec_dpi_activity(int which) {
   }
 }
 
+/* Decoder drops and commits since the start: 0 stale drops (rules 1 and 3),
+   1 late stale drops (rule 3), 2 same-slot drops, 3 commits */
+long long cfec_dpi_decoder_event(int which) {
+  const cfec_activity_t *activity = cfec_decoder_activity(dpi_chain.decoder);
+  switch (which) {
+    case 0: return activity->stale_drops;
+    case 1: return activity->late_stale_drops;
+    case 2: return activity->same_slot_drops;
+    case 3: return activity->commits;
+    default: return -1;
+  }
+}
+
+/* Transmitter frame of the case's bit flip k, -1 past the last */
+int cfec_dpi_flip_frame(int k) {
+  return k >= 0 && k < dpi_case.flip_total ? dpi_case.flip[k].frame : -1;
+}
+
 void cfec_dpi_close(void) {
   if (!dpi_open) return;
   cfec_chain_free(&dpi_chain);

@@ -70,6 +70,8 @@ package cfec_tb_pkg;
     input int which
   );
   import "DPI-C" function longint cfec_dpi_blocks_drained();
+  import "DPI-C" function longint cfec_dpi_decoder_event(input int which);
+  import "DPI-C" function int cfec_dpi_flip_frame(input int k);
   import "DPI-C" function void cfec_dpi_close();
 
   typedef enum {

@@ -670,6 +670,128 @@ module cfec_top_tb;
     if ((cfec_dpi_irq() & 32'h20) != 0) fail("the model raised ID_ALARM");
   endtask
 
+  // REVIEW EVENTS
+  // These options make a case fail unless the event it was written for is
+  // seen. +expect_unflagged_after=K allows flagged beats in the first K frames
+  // the sink takes and in no later one. +expect_held_beat needs a beat offered
+  // before rst_n fell and still waiting with tready low in its first low clock,
+  // whose frame then ends with its own last beat rather than a closing beat.
+  // +expect_reset_closure needs a frame closed by rst_n. +expect_stale_drops
+  // needs a stale drop in the model for each frame with bit flips of the case,
+  // counted from its read to the read three frames later, and the frames
+  // around it taken whole and unflagged.
+  typedef enum {
+    HELD_WAITING,
+    HELD_BEAT,
+    HELD_FRAME_WHOLE,
+    HELD_FRAME_CLOSED
+  } held_state_e;
+
+  int          unflagged_after;
+  longint      late_flagged_beats;
+  bit          expect_held_beat;
+  bit          expect_reset_closure;
+  bit          expect_stale_drops;
+  held_state_e held_state;
+  bit          held_rst_n;  // rst_n at the clock before
+  longint      review_reads;
+  longint      stale_at_read[int];  // model stale drops when each frame was read
+
+  initial begin
+    if (!$value$plusargs("expect_unflagged_after=%d", unflagged_after)) unflagged_after = -1;
+    expect_held_beat     = $test$plusargs("expect_held_beat");
+    expect_reset_closure = $test$plusargs("expect_reset_closure");
+    expect_stale_drops   = $test$plusargs("expect_stale_drops");
+    late_flagged_beats   = 0;
+    held_state           = HELD_WAITING;
+    held_rst_n           = 1'b0;
+    review_reads         = 0;
+  end
+
+  always @(posedge clk) begin
+    if (model_open && presetn && unflagged_after >= 0 && m_axis_tvalid && m_axis_tready &&
+        m_axis_tuser[TUSER_FLAGGED] && frames_with_tlast >= longint'(unflagged_after)) begin
+      if (late_flagged_beats == 0) begin
+        $display("%t flagged beat in frame %0d at the sink", $time, frames_with_tlast + 1);
+      end
+      late_flagged_beats <= late_flagged_beats + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    held_rst_n <= rst_n;
+    if (!presetn) begin
+      if (held_state == HELD_BEAT) held_state <= HELD_WAITING;
+    end else if (held_state == HELD_WAITING && held_rst_n && !rst_n && offered &&
+                 m_axis_tvalid && !m_axis_tready) begin
+      held_state <= HELD_BEAT;
+    end else if (held_state == HELD_BEAT && m_axis_tvalid && m_axis_tready && m_axis_tlast) begin
+      held_state <= m_axis_tuser[TUSER_TRUNCATED] ? HELD_FRAME_CLOSED : HELD_FRAME_WHOLE;
+    end
+  end
+
+  function automatic void log_stale_drops();
+    if (cfec_dpi_event(3) == review_reads) return;
+    review_reads = cfec_dpi_event(3);
+    stale_at_read[(cfec_dpi_next_frame()-1)&'hFFFF] = cfec_dpi_decoder_event(0);
+  endfunction
+
+  always @(posedge clk) begin
+    if (model_open && expect_stale_drops) log_stale_drops();
+  end
+
+  function automatic void check_stale_drops();
+    int frames[$];
+    for (int k = 0; cfec_dpi_flip_frame(k) >= 0; k++) begin
+      int frame;
+      frame = cfec_dpi_flip_frame(k);
+      if (frames.size() == 0 || frames[$] != frame) frames.push_back(frame);
+    end
+    if (frames.size() == 0) fail("the case flips no bit");
+    foreach (frames[i]) begin
+      int frame;
+      longint drops;
+      frame = frames[i];
+      if (i > 0 && frame < frames[i-1] + 3) begin
+        fail($sformatf("frames %0d and %0d with flips are too close to tell apart", frames[i-1],
+                       frame));
+      end
+      if (!stale_at_read.exists(frame)) begin
+        fail($sformatf("the model never read frame %0d with flips", frame));
+        continue;
+      end
+      drops = (stale_at_read.exists(frame + 3) ? stale_at_read[frame+3] : cfec_dpi_decoder_event(0))
+          - stale_at_read[frame];
+      $display("review: frame %0d with flips, %0d stale drops in the model", frame, drops);
+      if (drops == 0) fail($sformatf("the model dropped no stale decode for frame %0d", frame));
+      for (int f = frame - 1; f <= frame + 1; f++) begin
+        if (!scoreboard.finished_frame.exists(f)) fail($sformatf("frame %0d never came out whole", f));
+        else if (scoreboard.flagged_frame.exists(f)) fail($sformatf("frame %0d left flagged", f));
+      end
+    end
+  endfunction
+
+  function automatic void check_review_events();
+    if (unflagged_after >= 0) begin
+      if (frames_with_tlast <= longint'(unflagged_after)) begin
+        fail($sformatf("only %0d frames came out, the check starts after %0d", frames_with_tlast,
+                       unflagged_after));
+      end
+      if (late_flagged_beats > 0) begin
+        fail($sformatf("%0d beats flagged after the first %0d frames", late_flagged_beats,
+                       unflagged_after));
+      end
+    end
+    if (expect_held_beat) begin
+      $display("review: held beat state %s", held_state.name());
+      if (held_state != HELD_FRAME_WHOLE) begin
+        fail("no beat held across rst_n whose frame ended with its own last beat");
+      end
+    end
+    if (expect_reset_closure && scoreboard.reset_closures == 0) fail("no frame was closed by rst_n");
+    if (expect_stale_drops) check_stale_drops();
+  endfunction
+
   // TARGETS
   task automatic report_targets();
     real engine_share;
@@ -725,6 +847,7 @@ module cfec_top_tb;
     end
     errors += scoreboard.errors;
     if (expect_decoded) check_decoded();
+    check_review_events();
     if (scoreboard.frames_done == 0) fail("no frame came out");
     if (cfec_dpi_case("expect_flagged") == 1 && scoreboard.flagged_beats == 0) begin
       fail("the case expects flagged beats and none came out");
