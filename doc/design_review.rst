@@ -35,11 +35,17 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        back-to-back noiseless blocks, compare every drained row with the C
        model and require no flag after the first block;
        ``top_qpsk_noiseless_n32`` and ``top_qpsk_noiseless_n128`` compare every
-       beat and flag at the top with the model, but do not require zero flags
-       themselves; the decoder checker recomputes every store entry across
-       every shift (each clock at N = 32, one entry per store per clock at
-       N = 128); the store invariant is proved at 8 by 8 (``make formal``)
-     - passes
+       beat and flag at the top with the model and fail on any flagged beat
+       after the first two frames at the sink (``+expect_unflagged_after=2``).
+       The first frame read carries the start mark and is erased, because no
+       lane has an accepted core ID when the read side synchronizes, and the
+       first block of the second frame is flagged because its row pair holds
+       that erased block. The decoder checker recomputes every store entry
+       across every shift (each clock at N = 32, one entry per store per clock
+       at N = 128), and the store invariant is proved at 8 by 8
+       (``make formal``)
+     - passes; ``top_qpsk_noiseless_n128`` has not been run with its new
+       option
    * - R2
      - Stale decodes flip one bit twice. A late crossing update lets a
        neighbour bank correct the same single error again, and a row with
@@ -54,10 +60,18 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        pattern must leave unflagged and bit for bit with the model, which
        drops a stale decode for each pattern. The
        decoder checker asserts that no position is flipped twice by decodes
-       whose read-to-commit windows overlap. No top-level directed case yet,
-       because the channel of the top-level testbench cannot place an error
-       at a chosen bit.
-     - unit cases pass; top-level case missing
+       whose read-to-commit windows overlap. ``top_qpsk_review_n32`` sends
+       both patterns at the top on a noiseless line, with ``flip_bit`` lines
+       in its case file that flip coded bits after encoding: one error at row
+       5, column 10 of block 2 of frame 10, and errors in columns 2, 13 and 27
+       of row 3 of block 3 of frame 14. Reliability marks are off
+       (``REL_THR`` = 0), because a noiseless line marks every bit and a
+       marked error is never corrected. Every beat must match the model, the
+       frames on either side of each pattern must leave whole, unflagged and
+       equal to the transmitted payload, no beat may be flagged after the
+       first two frames, and the model must drop a stale decode for each
+       pattern (it drops 1 and 4).
+     - passes
    * - R3
      - Flips into W0 in its last interval go unchecked. A pair-0 decode
        completes four errors of W1's row by flipping two bits of W0, whose
@@ -91,11 +105,14 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
      - ``output_n32`` and ``output_n128`` (``rst_n`` with ``tready`` low in
        mid-frame, and a frame closed by the reset, both required by the
        testbench). At the top, ``top_qpsk_rst_tready_n32`` pulses ``rst_n``
-       while ``tready`` is low in the middle of a frame at the port, and
-       ``top_qpsk_resets_n32`` leaves one frame to be closed by the reset.
-       Neither top-level case requires its event, so a change of timing can
-       lose it unnoticed. Every reset is followed by an access in its first
-       clock.
+       while ``tready`` is low in the middle of a frame at the port, and it
+       fails unless a beat offered before ``rst_n`` fell still waits in the
+       first low clock and its frame then ends with its own last beat
+       (``+expect_held_beat``). No frame is open in the FIFO at that reset,
+       so the case shows no closing beat. ``top_qpsk_resets_n32`` fails
+       unless the reset closes a frame with a closing beat
+       (``+expect_reset_closure``). Every reset is followed by an access in
+       its first clock.
      - passes
    * - R6
      - The reduced build's window alone is about 80,000 cells, past the point

@@ -454,6 +454,10 @@ counters at the end.
    * - stall pattern flows out flagged without a hang
      - ``top_qpsk_stall_n32``
      - ``c_flagged_beat``, ``c_retire_nonzero`` (bound in the top as well)
+   * - a single error and a row of three errors that make a decode stale,
+       corrected and unflagged
+     - ``top_qpsk_review_n32``
+     -
    * - modulation change through the shadow registers under traffic
      - ``top_qpsk_mode_change_n32``
      - ``c_modulation_change_in_traffic``
@@ -525,6 +529,18 @@ the applies must each hold at least four such frames. With
 ``+expect_no_id_alarm`` the ``ID_ALARM`` interrupt source must still be clear
 at the end. Both are used by the cases that stop and start cores, because the
 model checks core IDs only when a synchronized read side decides a frame.
+
+Other options make a case fail unless the event it was written for is seen.
+With ``+expect_unflagged_after=2`` the noiseless cases allow flagged beats only
+in the first two frames at the sink, because the first frame read is erased
+while no core ID is accepted and the first block of the second frame pairs
+with it. ``flip_bit`` lines in a case file flip chosen coded bits after
+encoding, and ``top_qpsk_review_n32`` uses them for the design review's
+stale-decode patterns, where ``+expect_stale_drops`` requires a stale drop in
+the model for each pattern and the frames around it whole and unflagged.
+``+expect_held_beat`` requires a beat that waits with ``tready`` low across
+the fall of ``rst_n`` and whose frame then ends with its own last beat, and
+``+expect_reset_closure`` requires a frame closed by ``rst_n``.
 
 For the repeated symbols at the skew limit, the design and the model serve
 the lane again with a lead of 2 and count no overflow, although the spread of

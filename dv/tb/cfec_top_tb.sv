@@ -671,15 +671,9 @@ module cfec_top_tb;
   endtask
 
   // REVIEW EVENTS
-  // These options make a case fail unless the event it was written for is
-  // seen. +expect_unflagged_after=K allows flagged beats in the first K frames
-  // the sink takes and in no later one. +expect_held_beat needs a beat offered
-  // before rst_n fell and still waiting with tready low in its first low clock,
-  // whose frame then ends with its own last beat rather than a closing beat.
-  // +expect_reset_closure needs a frame closed by rst_n. +expect_stale_drops
-  // needs a stale drop in the model for each frame with bit flips of the case,
-  // counted from its read to the read three frames later, and the frames
-  // around it taken whole and unflagged.
+  // Each option fails the run unless its event is seen. A stale drop is
+  // credited to a frame with flips from its read to the read three frames
+  // later, so such frames must be at least three apart.
   typedef enum {
     HELD_WAITING,
     HELD_BEAT,
@@ -708,6 +702,7 @@ module cfec_top_tb;
     review_reads         = 0;
   end
 
+  // Flagged beats past the start frames
   always @(posedge clk) begin
     if (model_open && presetn && unflagged_after >= 0 && m_axis_tvalid && m_axis_tready &&
         m_axis_tuser[TUSER_FLAGGED] && frames_with_tlast >= longint'(unflagged_after)) begin
@@ -718,6 +713,7 @@ module cfec_top_tb;
     end
   end
 
+  // Beat held across rst_n
   always @(posedge clk) begin
     held_rst_n <= rst_n;
     if (!presetn) begin
@@ -730,6 +726,7 @@ module cfec_top_tb;
     end
   end
 
+  // Model stale drops at each frame read
   function automatic void log_stale_drops();
     if (cfec_dpi_event(3) == review_reads) return;
     review_reads = cfec_dpi_event(3);
