@@ -730,7 +730,7 @@ module cfec_top_tb;
   function automatic void log_stale_drops();
     if (cfec_dpi_event(3) == review_reads) return;
     review_reads = cfec_dpi_event(3);
-    stale_at_read[(cfec_dpi_next_frame()-1)&'hFFFF] = cfec_dpi_decoder_event(0);
+    stale_at_read[(cfec_dpi_next_frame() - 1) & 'hFFFF] = cfec_dpi_decoder_event(0);
   endfunction
 
   always @(posedge clk) begin
@@ -757,13 +757,16 @@ module cfec_top_tb;
         fail($sformatf("the model never read frame %0d with flips", frame));
         continue;
       end
-      drops = (stale_at_read.exists(frame + 3) ? stale_at_read[frame+3] : cfec_dpi_decoder_event(0))
-          - stale_at_read[frame];
+      drops = stale_at_read.exists(frame + 3) ? stale_at_read[frame+3] : cfec_dpi_decoder_event(0);
+      drops -= stale_at_read[frame];
       $display("review: frame %0d with flips, %0d stale drops in the model", frame, drops);
       if (drops == 0) fail($sformatf("the model dropped no stale decode for frame %0d", frame));
       for (int f = frame - 1; f <= frame + 1; f++) begin
-        if (!scoreboard.finished_frame.exists(f)) fail($sformatf("frame %0d never came out whole", f));
-        else if (scoreboard.flagged_frame.exists(f)) fail($sformatf("frame %0d left flagged", f));
+        if (!scoreboard.finished_frame.exists(f)) begin
+          fail($sformatf("frame %0d never came out whole", f));
+        end else if (scoreboard.flagged_frame.exists(f)) begin
+          fail($sformatf("frame %0d left flagged", f));
+        end
       end
     end
   endfunction
@@ -785,7 +788,9 @@ module cfec_top_tb;
         fail("no beat held across rst_n whose frame ended with its own last beat");
       end
     end
-    if (expect_reset_closure && scoreboard.reset_closures == 0) fail("no frame was closed by rst_n");
+    if (expect_reset_closure && scoreboard.reset_closures == 0) begin
+      fail("no frame was closed by rst_n");
+    end
     if (expect_stale_drops) check_stale_drops();
   endfunction
 
