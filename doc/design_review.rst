@@ -67,8 +67,9 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        of row 3 of block 3 of frame 14. Reliability marks are off
        (``REL_THR`` = 0), because a noiseless line marks every bit and a
        marked error is never corrected. Every beat must match the model, the
-       frames on either side of each pattern must leave whole, unflagged and
-       equal to the transmitted payload, no beat may be flagged after the
+       frame of each pattern and the frames on either side of it must leave
+       whole, unflagged and equal to the transmitted payload, no beat may be
+       flagged after the
        first two frames, and the model must drop a stale decode for each
        pattern (it drops 1 and 4).
      - passes
