@@ -506,7 +506,32 @@ counters at the end.
      -
    * - seeded scenarios mixing modulation, core count, swaps, skew, noise,
        factor swings, idle clocks, backpressure and stall patterns
-     - ``top_mix1_n32``, ``top_mix2_n32``, ``top_mix3_n32``, ``top_mix6_n32``
+     - ``top_mix1_n32``, ``top_mix2_n32``, ``top_mix3_n32``, ``top_mix6_n32``,
+       ``top_mix7_n32``, ``top_mix8_n32``, ``top_mix9_n32``
+     -
+   * - ``presetn`` with every CFG field away from its reset value, and
+       ``presetn`` and ``rst_n`` a few clocks apart in either order
+     - ``top_qpsk_presetn_config_n32``, ``top_qpsk_presetn_then_rst_n32``,
+       ``top_qpsk_rst_then_presetn_n32``
+     -
+   * - each reset while the output FIFO is full and frames are dropped, and
+       ``presetn`` in the gap that ``CTRL.RESYNC`` opens
+     - ``top_qpsk_rst_overflow_n32``, ``top_qpsk_presetn_overflow_n32``,
+       ``top_qpsk_presetn_in_resync_n32``
+     -
+   * - heavy backpressure across ``CTRL.RESYNC`` and across changes of
+       modulation and core count, and ``CTRL.RESYNC`` at an apply's boundary
+     - ``top_qpsk_resync_backpressure_n32``, ``top_qam16_mode_backpressure_n32``,
+       ``top_qpsk_overload_change_n32``, ``top_qpsk_resync_at_apply_n32``
+     -
+   * - counts of zero, ``READ_MARGIN`` of 0 and above 48
+     - ``top_qpsk_zero_counts_n32``, ``top_qpsk_margin_clamp_n32``
+     -
+   * - APB traffic while the stream runs, an apply of every CFG register, and
+       both resets in one clock
+     - ``top_qpsk_apb_traffic_n32``, ``top_qpsk_apb_rel_thr_n32``,
+       ``top_qam16_apb_core_dies_n32``, ``top_mix10_apb_n32``,
+       ``top_qpsk_apb_both_resets_n32``
      -
 
 A case file can rewire the fan-out for the switched frames
@@ -525,6 +550,61 @@ the applies must each hold at least four such frames. With
 ``+expect_no_id_alarm`` the ``ID_ALARM`` interrupt source must still be clear
 at the end. Both are used by the cases that stop and start cores, because the
 model checks core IDs only when a synchronized read side decides a frame.
+
+The cases added for the release reach these behaviours, which no earlier case
+reaches:
+
+- ``top_qpsk_presetn_config_n32`` puts the reset set in force over non-default
+  values of every field, so the lag rule resynchronizes when ``READ_MARGIN``
+  falls from 20 to 4, and the rewrite applies them again.
+- ``top_qpsk_presetn_then_rst_n32`` lowers ``rst_n`` while the apply that
+  follows ``presetn`` is pending, so it loads once the read side is not
+  synchronized.
+- ``top_qpsk_rst_then_presetn_n32`` lowers ``presetn`` while the lanes hunt
+  after ``rst_n`` with a ``LOCK_CNT`` of 5, which the reset set cuts to 3.
+- ``top_qpsk_rst_overflow_n32`` and ``top_qpsk_presetn_overflow_n32`` reset
+  while the output FIFO is full and a frame is being dropped.
+- ``top_qpsk_presetn_in_resync_n32`` lowers ``presetn`` in the synchronization
+  gap.
+- ``top_qpsk_resync_backpressure_n32`` truncates frames on both sides of a
+  software resynchronization.
+- ``top_qam16_mode_backpressure_n32`` holds ``tready`` low across the boundary
+  of a change from 16QAM, with skew overflows after it.
+- ``top_qpsk_overload_change_n32`` truncates frames all along, with the sink
+  taking 38% of clocks, across a change to three cores in 16QAM and back.
+- ``top_qpsk_resync_at_apply_n32`` sends ``CTRL.RESYNC`` and an apply to the
+  same boundary, which makes one resynchronization.
+- ``top_qpsk_zero_counts_n32`` runs every count at zero, so the aligner locks
+  on its first match, with a core that dies for two frames.
+- ``top_qpsk_margin_clamp_n32`` clamps a ``READ_MARGIN`` of 200 to 48.
+- ``top_mix7_n32`` to ``top_mix9_n32`` draw from seeds of their own.
+
+The APB cases bind ``cfec_top_apb_traffic`` into the top testbench
+(``dv/tb/top_apb.mk``). Between the clocks ``+apb_from`` and ``+apb_to`` it
+runs rounds of APB transfers while the stream flows, and it leaves the bus to
+the testbench after each reset and in the frames of its own applies. It checks:
+
+- one snapshot of the counters, with the decoder counters between the model's
+  totals one block either side of ``BLOCKS_DECODED`` and ``FRAMES_OUT`` within
+  a frame of the sink's count;
+- ``BER_MARGIN``, ``BER_SAMPLES`` and ``NOISE_VAR`` against a reference that
+  it computes from the sample ports by the rules of the channel-quality
+  tracker, equal to its value at some clock up to 64 clocks before the read;
+- ``STATUS`` and ``IRQ_RAW`` against the model once the model's view has been
+  steady for 40 clocks;
+- ``IRQ_STATUS`` and the ``irq`` pin under random ``IRQ_EN`` masks, a low pin
+  whenever ``IRQ_EN`` is zero, and with ``+apb_clear`` a cleared
+  ``APPLY_DONE`` that the next apply raises again;
+- shadow writes with random byte strobes that read back and leave the active
+  set and the stream alone, ignored writes to read-only registers, and
+  unmapped addresses that read zero with ``pslverr``.
+
+With ``+apb_apply_frame`` it applies new values of every CFG register before
+that frame, placed as the testbench places its own applies, and tells the
+model. With ``+both_resets`` it lowers ``rst_n`` and ``presetn`` in the same
+clock for 8 clocks and reads ``ID`` in the first clock after. The reference
+does not follow an apply of ``MOD``, ``EWMA_SHIFT`` or ``BER_EDGE``, so such an
+apply turns its checks off.
 
 For the repeated symbols at the skew limit, the design and the model serve
 the lane again with a lead of 2 and count no overflow, although the spread of
