@@ -21,7 +21,7 @@ module cfec_top_apb_traffic
   // state with blocking assignments and reads the new values at once.
   /* verilator lint_off BLKSEQ */
 
-  localparam longint HISTORY = 256;  // clocks of reference values kept
+  localparam longint HISTORY = 2048;  // clocks of reference values kept
   localparam longint SETTLE = 64;  // clocks a register may lag the sample ports
   localparam longint QUIET_CLOCKS = 80;  // after rst_n the testbench owns the bus
   localparam longint PRESETN_QUIET_CLOCKS = 400;  // and after presetn, up to its apply's load
@@ -224,6 +224,10 @@ module cfec_top_apb_traffic
     clock++;
   end
 
+  function automatic bit history_kept(longint seen_clock);
+    return clock - (seen_clock - SETTLE) < HISTORY;
+  endfunction
+
   function automatic bit in_history(longint value, longint seen_clock, int which, int t);
     for (longint k = seen_clock - SETTLE; k <= seen_clock + 4; k++) begin
       int slot;
@@ -273,12 +277,22 @@ module cfec_top_apb_traffic
   localparam longint DRAIN_LEAD = 400;
   longint uncorrectable_clock;
 
+  longint uncorrectable_deadline;  // the model must raise UNCORRECTABLE by then
+
   function automatic logic [7:0] compared_sources(longint seen_clock);
     logic [7:0] sources;
     sources = 8'hFB & ~cleared_sources;
-    if (model_irq[0] && uncorrectable_clock >= seen_clock - DRAIN_LEAD) sources[0] = 1'b0;
+    if (!model_irq[0] || uncorrectable_clock >= seen_clock - DRAIN_LEAD) sources[0] = 1'b0;
     return sources;
   endfunction
+
+  always @(posedge clk) begin
+    if (uncorrectable_deadline >= 0 && model_irq[0]) uncorrectable_deadline = -1;
+    if (uncorrectable_deadline >= 0 && clock > uncorrectable_deadline) begin
+      fail("IRQ_RAW showed UNCORRECTABLE that the model never raised");
+      uncorrectable_deadline = -1;
+    end
+  end
 
   always @(posedge clk) begin
     int status;
@@ -478,12 +492,16 @@ module cfec_top_apb_traffic
     // Tracker counters against the reference
     for (int t = 0; t < TRIBS; t++) begin
       read_counter(ADDR_BER_MARGIN + 12'(8 * t), value);
-      if (!interrupted && ber_checked && !in_history(value, snapshot_clock, 0, t)) begin
+      if (!interrupted && ber_checked && history_kept(snapshot_clock) &&
+          !in_history(value, snapshot_clock, 0, t)) begin
         fail($sformatf("BER_MARGIN[%0d] is %0d, the reference had %0d at the snapshot", t, value,
                        margin_history[int'(snapshot_clock%HISTORY)][t]));
       end
     end
     read_counter(ADDR_BER_SAMPLES, value);
+    if (!interrupted && ber_checked && !history_kept(snapshot_clock)) begin
+      fail("the counter reads outlasted the reference history");
+    end
     if (!interrupted && ber_checked) compared["BER counters"]++;
     if (!interrupted && ber_checked && !in_history(value, snapshot_clock, 1, 0)) begin
       fail($sformatf("BER_SAMPLES is %0d, the reference had %0d at the snapshot", value,
@@ -518,6 +536,9 @@ module cfec_top_apb_traffic
     read_register(ADDR_IRQ_RAW, raw);
     if (raw[31:8] != 0) fail($sformatf("IRQ_RAW reads %h", raw));
     if (!interrupted && steady(irq_change_clock, status_clock)) compared["IRQ_RAW"]++;
+    if (!interrupted && model_compared && raw[0] && !model_irq[0] && uncorrectable_deadline < 0) begin
+      uncorrectable_deadline = clock + DRAIN_LEAD;
+    end
     if (!interrupted && steady(irq_change_clock, status_clock) &&
         ((raw[7:0] ^ 8'(model_irq)) & compared_sources(status_clock)) != 0) begin
       fail($sformatf("IRQ_RAW reads %h, the model has %h outside bit 2", raw, model_irq));
@@ -757,6 +778,7 @@ module cfec_top_apb_traffic
     status_change_clock = 0;
     irq_change_clock = 0;
     uncorrectable_clock = 0;
+    uncorrectable_deadline = -1;
     failures = 0;
     rounds = 0;
     skipped_counter_checks = 0;
