@@ -531,7 +531,7 @@ counters at the end.
        both resets in one clock
      - ``top_qpsk_apb_traffic_n32``, ``top_qpsk_apb_rel_thr_n32``,
        ``top_qam16_apb_core_dies_n32``, ``top_mix10_apb_n32``,
-       ``top_qpsk_apb_both_resets_n32``
+       ``top_qpsk_apb_both_resets_n32``, ``top_qpsk_apb_snapshot_clear_n32``
      -
 
 A case file can rewire the fan-out for the switched frames
@@ -578,6 +578,15 @@ reaches:
   on its first match, with a core that dies for two frames.
 - ``top_qpsk_margin_clamp_n32`` clamps a ``READ_MARGIN`` of 200 to 48.
 - ``top_mix7_n32`` to ``top_mix9_n32`` draw from seeds of their own.
+- ``top_qpsk_apb_traffic_n32`` applies new values of every CFG field but
+  ``REL_THR`` under traffic, after clearing ``APPLY_DONE``.
+- ``top_qam16_apb_core_dies_n32`` reads ``STATUS`` and the interrupts while a
+  16QAM core dies.
+- ``top_mix10_apb_n32`` keeps the APB traffic going through the testbench's
+  applies to 16QAM with a stopped core.
+- ``top_qpsk_apb_both_resets_n32`` lowers both resets in the same clock while
+  the sink stalls.
+- ``top_qpsk_apb_snapshot_clear_n32`` clears the counters under traffic.
 
 The APB cases bind ``cfec_top_apb_traffic`` into the top testbench
 (``dv/tb/top_apb.mk``). Between the clocks ``+apb_from`` and ``+apb_to`` it
@@ -585,8 +594,8 @@ runs rounds of APB transfers while the stream flows, and it leaves the bus to
 the testbench after each reset and in the frames of its own applies. It checks:
 
 - one snapshot of the counters, with the decoder counters between the model's
-  totals one block either side of ``BLOCKS_DECODED`` and ``FRAMES_OUT`` within
-  a frame of the sink's count;
+  totals two blocks before ``BLOCKS_DECODED`` and one block after it, and
+  ``FRAMES_OUT`` within a frame of the sink's count;
 - ``BER_MARGIN``, ``BER_SAMPLES`` and ``NOISE_VAR`` against a reference that
   it computes from the sample ports by the rules of the channel-quality
   tracker, equal to its value at some clock up to 64 clocks before the read;
@@ -597,7 +606,21 @@ the testbench after each reset and in the frames of its own applies. It checks:
   ``APPLY_DONE`` that the next apply raises again;
 - shadow writes with random byte strobes that read back and leave the active
   set and the stream alone, ignored writes to read-only registers, and
-  unmapped addresses that read zero with ``pslverr``.
+  unmapped addresses that read zero with ``pslverr``;
+- a run of transfers with no idle clock between them, each read returning its
+  own register.
+
+With ``+apb_snapshot_clear`` every other snapshot also clears the counters, and
+the values taken before each clear are added back, so the sums must still
+follow the model and the reference.
+
+The decoder counters get two blocks of slack below because the design counts
+a block a few clocks before the corrections of the rows ahead of it. About one
+snapshot in 50 sees ``BLOCKS_DECODED`` at B with a ``CORR`` counter still at
+the model's total after B-2 blocks. The interface specification gives no
+latency between the two, so the slack stays until it does. ``+apb_probe``
+takes snapshots one after another and prints each one outside the bounds of
+one block either side.
 
 With ``+apb_apply_frame`` it applies new values of every CFG register before
 that frame, placed as the testbench places its own applies, and tells the

@@ -49,6 +49,7 @@ module cfec_top_apb_traffic
   localparam logic [11:0] ADDR_NOISE_VAR = 12'h200;
   localparam logic [31:0] CTRL_APPLY = 32'h1;
   localparam logic [31:0] CTRL_SNAPSHOT = 32'h4;
+  localparam logic [31:0] CTRL_SNAPSHOT_CLEAR = 32'h8;
   localparam logic [7:0] IRQ_APPLY_DONE = 8'h80;
   localparam int CONFIGS = 5;
   localparam int COUNTERS = 2 + 2 * CORES + 1;  // decoded, uncorrectable, ones, zeros, frames
@@ -425,16 +426,18 @@ module cfec_top_apb_traffic
 
   // COUNTERS WHILE THEY CHANGE
   // One snapshot, then every counter it holds. The decoder counters must lie
-  // between the model's totals one block either side of BLOCKS_DECODED,
-  // because the snapshot may fall inside a drain, and the tracker counters
-  // must equal the reference at some clock shortly before the snapshot.
+  // between the model's totals two blocks before BLOCKS_DECODED and one block
+  // after it. The design counts a block a few clocks before the corrections of
+  // the rows before it, and no latency between the two is specified. The
+  // tracker counters must equal the reference at some clock shortly before the
+  // snapshot.
   longint last_counts[COUNTERS];
   bit     have_counts;
 
   function automatic void check_between(string name, longint value, longint blocks, int which);
     longint low;
     longint high;
-    low  = cfec_dpi_counter(blocks > 0 ? blocks - 1 : 0, which);
+    low  = cfec_dpi_counter(blocks > 1 ? blocks - 2 : 0, which);
     high = cfec_dpi_counter(blocks + 1, which);
     if (high < 0) high = cfec_dpi_counter(blocks, which);
     if (value < low || value > high) begin
@@ -443,18 +446,28 @@ module cfec_top_apb_traffic
     end
   endfunction
 
+  // With +apb_snapshot_clear every other round clears the counters with its
+  // snapshot, and the values before each clear are added back, so that the
+  // sums must still follow the model and the reference.
+  bit     clear_counters;
+  longint counter_base[COUNTERS];
+  longint margin_base [TRIBS];
+  longint samples_base;
+  int     clears;
+
   task automatic check_counters();
     longint snapshot_clock;
     longint frames_at_snapshot;
     longint value;
     longint blocks;
     longint counts[COUNTERS];
+    bit clearing;
 
-    write_register(ADDR_CTRL, CTRL_SNAPSHOT);
+    clearing = clear_counters && counters_checked && ber_checked && (rounds / 7) % 2 == 1;
+    write_register(ADDR_CTRL, clearing ? CTRL_SNAPSHOT_CLEAR : CTRL_SNAPSHOT);
     snapshot_clock = clock - 2;
     frames_at_snapshot = cfec_top_tb.frames_with_tlast - frames_base;
-    read_counter(ADDR_BLOCKS_DECODED, blocks);
-    counts[0] = blocks;
+    read_counter(ADDR_BLOCKS_DECODED, counts[0]);
     read_counter(ADDR_BLOCKS_UNCORRECTABLE, counts[1]);
     for (int l = 0; l < CORES; l++) begin
       read_counter(ADDR_CORR_ONES + 12'(8 * l), counts[2+l]);
@@ -462,6 +475,12 @@ module cfec_top_apb_traffic
     end
     read_counter(ADDR_FRAMES_OUT, counts[COUNTERS-1]);
     if (interrupted) return;
+    for (int k = 0; k < COUNTERS; k++) counts[k] += counter_base[k];
+    if (clearing) begin
+      counter_base = counts;
+      clears++;
+    end
+    blocks = counts[0];
 
     // Decoder counters against the model
     if (!counters_checked) begin
@@ -490,8 +509,13 @@ module cfec_top_apb_traffic
     have_counts = 1'b1;
 
     // Tracker counters against the reference
+    if (ber_checked && !history_kept(snapshot_clock)) begin
+      fail("the counter reads outlasted the reference history");
+    end
     for (int t = 0; t < TRIBS; t++) begin
       read_counter(ADDR_BER_MARGIN + 12'(8 * t), value);
+      value += margin_base[t];
+      if (clearing) margin_base[t] = value;
       if (!interrupted && ber_checked && history_kept(snapshot_clock) &&
           !in_history(value, snapshot_clock, 0, t)) begin
         fail($sformatf("BER_MARGIN[%0d] is %0d, the reference had %0d at the snapshot", t, value,
@@ -499,13 +523,111 @@ module cfec_top_apb_traffic
       end
     end
     read_counter(ADDR_BER_SAMPLES, value);
-    if (!interrupted && ber_checked && !history_kept(snapshot_clock)) begin
-      fail("the counter reads outlasted the reference history");
-    end
-    if (!interrupted && ber_checked) compared["BER counters"]++;
-    if (!interrupted && ber_checked && !in_history(value, snapshot_clock, 1, 0)) begin
+    value += samples_base;
+    if (clearing) samples_base = value;
+    if (!interrupted && ber_checked) compared[clearing ? "counters cleared" : "BER counters"]++;
+    if (!interrupted && ber_checked && history_kept(snapshot_clock) &&
+        !in_history(value, snapshot_clock, 1, 0)) begin
       fail($sformatf("BER_SAMPLES is %0d, the reference had %0d at the snapshot", value,
                      samples_history[int'(snapshot_clock%HISTORY)]));
+    end
+  endtask
+
+  // COUNTER PROBE
+  // +apb_probe replaces the rounds by snapshots of the decoder counters one
+  // after another and prints every one that falls outside the model's totals
+  // one block either side of BLOCKS_DECODED, with the totals two blocks back.
+  bit probe;
+
+  task automatic probe_counters();
+    longint counts[COUNTERS];
+    longint snapshot_clock;
+    write_register(ADDR_CTRL, CTRL_SNAPSHOT);
+    snapshot_clock = clock - 2;
+    read_counter(ADDR_BLOCKS_DECODED, counts[0]);
+    for (int l = 0; l < CORES; l++) begin
+      read_counter(ADDR_CORR_ONES + 12'(8 * l), counts[2+l]);
+      read_counter(ADDR_CORR_ZEROS + 12'(8 * l), counts[2+CORES+l]);
+    end
+    if (interrupted || cfec_dpi_counter(counts[0] + 1, 0) < 0 || counts[0] < 2) return;
+    compared["probes"]++;
+    for (int k = 0; k < 2 * CORES; k++) begin
+      longint value;
+      value = counts[2+k];
+      if (value < cfec_dpi_counter(counts[0] - 1, k) || value > cfec_dpi_counter(counts[0] + 1, k)) begin
+        $display("%t apb probe: snapshot at clock %0d, BLOCKS_DECODED %0d, counter %0d is %0d, model %0d %0d %0d %0d",
+                 $time, snapshot_clock, counts[0], k, value, cfec_dpi_counter(counts[0] - 2, k),
+                 cfec_dpi_counter(counts[0] - 1, k), cfec_dpi_counter(counts[0], k),
+                 cfec_dpi_counter(counts[0] + 1, k));
+        compared["probes outside"]++;
+      end
+    end
+  endtask
+
+  // BACK-TO-BACK TRANSFERS
+  // A setup phase follows each access phase with no idle clock between, and
+  // every read must return its own register. Each signal is written once per
+  // clock, which the simulator needs.
+  task automatic check_back_to_back();
+    logic [11:0] address[8];
+    logic [31:0] value[8];
+    logic        write[8];
+    logic [31:0] data[8];
+    logic        error[8];
+    logic [31:0] shadow;
+    shadow = (config_value(2) & ~WRITABLE[2]) | (32'($urandom()) & WRITABLE[2]);
+    address = '{ADDR_CFG + 12'h8, ADDR_CFG + 12'h8, ADDR_ID, 12'h024, ADDR_BUILD,
+                ADDR_CFG + 12'h8, ADDR_CFG + 12'h8, ADDR_IRQ_EN};
+    value = '{shadow, 32'h0, 32'h0, 32'h0, 32'h0, config_value(2), 32'h0, 32'h0};
+    write = '{1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0};
+    while (!bus_free() || testbench_frame()) @(posedge clk);
+    cfec_top_tb.psel    <= 1'b1;
+    cfec_top_tb.penable <= 1'b0;
+    cfec_top_tb.pwrite  <= write[0];
+    cfec_top_tb.paddr   <= address[0];
+    cfec_top_tb.pwdata  <= value[0];
+    cfec_top_tb.pstrb   <= write[0] ? 4'hF : 4'h0;
+    for (int k = 0; k < 8; k++) begin
+      @(posedge clk);
+      cfec_top_tb.penable <= 1'b1;
+      do begin
+        @(posedge clk);
+        if (!presetn) begin
+          interrupted = 1'b1;
+          cfec_top_tb.psel    <= 1'b0;
+          cfec_top_tb.penable <= 1'b0;
+          return;
+        end
+      end while (!pready);
+      data[k]  = prdata;
+      error[k] = pslverr;
+      if (k < 7) begin
+        cfec_top_tb.penable <= 1'b0;
+        cfec_top_tb.pwrite  <= write[k+1];
+        cfec_top_tb.paddr   <= address[k+1];
+        cfec_top_tb.pwdata  <= value[k+1];
+        cfec_top_tb.pstrb   <= write[k+1] ? 4'hF : 4'h0;
+      end else begin
+        cfec_top_tb.psel    <= 1'b0;
+        cfec_top_tb.penable <= 1'b0;
+      end
+    end
+    @(posedge clk);
+    compared["back-to-back transfers"]++;
+    if (data[1] != shadow) fail($sformatf("back-to-back CFG_DESKEW reads %h after a write of %h", data[1], shadow));
+    if (data[2] != 32'hCFEC_0001) fail($sformatf("back-to-back ID reads %h", data[2]));
+    if (data[3] != 0 || !error[3]) begin
+      fail($sformatf("back-to-back unmapped read returns %h with pslverr %0d", data[3], error[3]));
+    end
+    if (data[4] != {8'(DECODE_DEPTH), 8'(COMMIT_BUDGET), 8'(ENGINES), 8'(N)}) begin
+      fail($sformatf("back-to-back BUILD reads %h", data[4]));
+    end
+    if (data[6] != config_value(2)) begin
+      fail($sformatf("back-to-back CFG_DESKEW reads %h after a write of %h", data[6], config_value(2)));
+    end
+    if (data[7] != {24'h0, irq_enable}) fail($sformatf("back-to-back IRQ_EN reads %h", data[7]));
+    for (int k = 0; k < 8; k++) begin
+      if (k != 3 && error[k]) fail($sformatf("back-to-back transfer %0d to %h raised pslverr", k, address[k]));
     end
   endtask
 
@@ -807,6 +929,12 @@ module cfec_top_apb_traffic
     if (!$value$plusargs("apb_apply_frame=%d", apply_frame)) apply_frame = -1;
     if (!$value$plusargs("both_resets=%d", both_resets_clock)) both_resets_clock = -1;
     clear_requested = $test$plusargs("apb_clear");
+    clear_counters = $test$plusargs("apb_snapshot_clear");
+    probe = $test$plusargs("apb_probe");
+    clears = 0;
+    samples_base = 0;
+    for (int k = 0; k < COUNTERS; k++) counter_base[k] = 0;
+    for (int t = 0; t < TRIBS; t++) margin_base[t] = 0;
 
     // Case values come from the model once the testbench has opened it
     @(posedge clk);
@@ -854,11 +982,16 @@ module cfec_top_apb_traffic
           continue;
         end
         // The active set is in flux between the apply and its load
-        if (applied && !apply_seen_done && (rounds % 6 == 3 || rounds % 6 == 4)) begin
+        if (applied && !apply_seen_done && (rounds % 7 == 3 || rounds % 7 == 4 || rounds % 7 == 6)) begin
           rounds++;
           continue;
         end
-        case (rounds % 6)
+        if (probe) begin
+          probe_counters();
+          rounds++;
+          continue;
+        end
+        case (rounds % 7)
           0: check_counters();
           1: check_interrupts();
           2: begin
@@ -867,7 +1000,8 @@ module cfec_top_apb_traffic
           end
           3: check_shadows();
           4: check_read_only();
-          default: check_unmapped();
+          5: check_unmapped();
+          default: check_back_to_back();
         endcase
         if (interrupted) $display("%t apb traffic: a round was cut by presetn", $time);
         rounds++;
