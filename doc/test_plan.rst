@@ -579,7 +579,8 @@ reaches:
 - ``top_qpsk_margin_clamp_n32`` clamps a ``READ_MARGIN`` of 200 to 48.
 - ``top_mix7_n32`` to ``top_mix9_n32`` draw from seeds of their own.
 - ``top_qpsk_apb_traffic_n32`` applies new values of every CFG field but
-  ``REL_THR`` under traffic, after clearing ``APPLY_DONE``.
+  ``MOD``, ``CORE_EN`` and ``REL_THR`` under traffic, after clearing
+  ``APPLY_DONE``.
 - ``top_qam16_apb_core_dies_n32`` reads ``STATUS`` and the interrupts while a
   16QAM core dies.
 - ``top_mix10_apb_n32`` keeps the APB traffic going through the testbench's
@@ -625,9 +626,11 @@ one block either side.
 With ``+apb_apply_frame`` it applies new values of every CFG register before
 that frame, placed as the testbench places its own applies, and tells the
 model. With ``+both_resets`` it lowers ``rst_n`` and ``presetn`` in the same
-clock for 8 clocks and reads ``ID`` in the first clock after. The reference
-does not follow an apply of ``MOD``, ``EWMA_SHIFT`` or ``BER_EDGE``, so such an
-apply turns its checks off.
+clock for 8 clocks and reads ``ID`` in the first clock after. Across an apply
+of ``BER_EDGE`` or ``EWMA_SHIFT`` the reference keeps one count and one E for
+every clock from the model's load to 23 clocks after it at which the new value
+may take over, and a read must match one of them. An apply of ``MOD`` turns
+the ``NOISE_VAR`` check off.
 
 For the repeated symbols at the skew limit, the design and the model serve
 the lane again with a lead of 2 and count no overflow, although the spread of

@@ -153,9 +153,31 @@ module cfec_top_apb_traffic
       if (weighted > 'hFFFF) weighted = 'hFFFF;
       step = (weighted <<< 8) - longint'(ewma[t]);
       ewma[t] = int'(longint'(ewma[t]) + (step >>> ewma_shift));
+      for (int k = 0; k < SWITCH_CANDIDATES; k++) begin
+        step = (weighted <<< 8) - longint'(shift_ewma[k][t]);
+        shift_ewma[k][t] = int'(longint'(shift_ewma[k][t]) +
+                                (step >>> (shift_next >= 0 && switched(k) ? shift_next : ewma_shift)));
+      end
       error_sum[t] = 0;
     end
     in_group = 1'b0;
+  endfunction
+
+  // BER_EDGE AND EWMA_SHIFT ACROSS AN APPLY
+  // The reference keeps one BER_MARGIN count and one E for every clock at which
+  // the new values may take over, from the model's load to 23 clocks after it,
+  // and a read must match one of them.
+  localparam int SWITCH_CANDIDATES = 24;
+  int     edge_next;  // -1 while no apply changes BER_EDGE
+  int     shift_next;  // -1 while no apply changes EWMA_SHIFT
+  longint switch_clock;  // clock of the model's load, -1 until seen
+  longint edge_margin[SWITCH_CANDIDATES][TRIBS];
+  longint edge_history[HISTORY][SWITCH_CANDIDATES][TRIBS];
+  int     shift_ewma[SWITCH_CANDIDATES][TRIBS];
+  int     shift_history[HISTORY][SWITCH_CANDIDATES][TRIBS];
+
+  function automatic bit switched(int k);
+    return switch_clock >= 0 && clock >= switch_clock + longint'(k);
   endfunction
 
   function automatic void track(int t, int value);
@@ -165,6 +187,9 @@ module cfec_top_apb_traffic
     amplitude = value < 0 ? -value : value;
     error_sum[t] += longint'(error * error);
     if (amplitude < ber_edge) ber_margin[t]++;
+    for (int k = 0; k < SWITCH_CANDIDATES; k++) begin
+      if (amplitude < (edge_next >= 0 && switched(k) ? edge_next : ber_edge)) edge_margin[k][t]++;
+    end
   endfunction
 
   always @(posedge clk) begin
@@ -175,6 +200,7 @@ module cfec_top_apb_traffic
       for (int t = 0; t < TRIBS; t++) begin
         ewma[t] = EWMA_RESET;
         error_sum[t] = 0;
+        for (int k = 0; k < SWITCH_CANDIDATES; k++) shift_ewma[k][t] = EWMA_RESET;
       end
     end else if (in_valid) begin
       if (enh_strobe) begin
@@ -208,6 +234,11 @@ module cfec_top_apb_traffic
       noise_history[slot][t]  = ewma[t] >>> 8;
     end
     samples_history[slot] = ber_samples;
+    edge_history[slot] = edge_margin;
+    for (int k = 0; k < SWITCH_CANDIDATES; k++) begin
+      for (int t = 0; t < TRIBS; t++) shift_history[slot][k][t] = shift_ewma[k][t] >>> 8;
+    end
+    if (applied && switch_clock < 0 && cfec_dpi_next_frame() > apply_frame) switch_clock = clock;
     if (!rst_n || !presetn) quiet_until = clock + (presetn ? QUIET_CLOCKS : PRESETN_QUIET_CLOCKS);
 
     // Only the resets after the first start part the registers from the model
@@ -219,7 +250,7 @@ module cfec_top_apb_traffic
     if (running && !presetn) begin
       ber_checked = 1'b0;
       frames_base = cfec_top_tb.frames_with_tlast;
-      if (ewma_shift != 3) noise_checked = 1'b0;
+      if (ewma_shift != 3 || shift_next >= 0) noise_checked = 1'b0;
     end
     if (rst_n && presetn) running = 1'b1;
     clock++;
@@ -235,9 +266,21 @@ module cfec_top_apb_traffic
       if (k < 0 || k >= clock || clock - k >= HISTORY) continue;
       slot = int'(k % HISTORY);
       case (which)
-        0: if (margin_history[slot][t] == value) return 1'b1;
+        0: begin
+          if (edge_next < 0 && margin_history[slot][t] == value) return 1'b1;
+          if (edge_next >= 0) begin
+            for (int c = 0; c < SWITCH_CANDIDATES; c++) if (edge_history[slot][c][t] == value) return 1'b1;
+          end
+        end
         1: if (samples_history[slot] == value) return 1'b1;
-        default: if (longint'(noise_history[slot][t]) == value) return 1'b1;
+        default: begin
+          if (shift_next < 0 && longint'(noise_history[slot][t]) == value) return 1'b1;
+          if (shift_next >= 0) begin
+            for (int c = 0; c < SWITCH_CANDIDATES; c++) begin
+              if (longint'(shift_history[slot][c][t]) == value) return 1'b1;
+            end
+          end
+        end
       endcase
     end
     return 1'b0;
@@ -952,9 +995,15 @@ module cfec_top_apb_traffic
     modulation_16qam = case_values[0][0];
     ber_edge = int'(case_values[3][15:8]);
     ewma_shift = int'(case_values[3][6:4]);
-    ber_checked = apply_values[3][15:8] == case_values[3][15:8];
-    noise_checked = cfec_dpi_case("apply_frame") < 0 && apply_values[3][6:4] == case_values[3][6:4] &&
-        apply_values[0][0] == case_values[0][0];
+    ber_checked = 1'b1;
+    edge_next = apply_values[3][15:8] != case_values[3][15:8] ? int'(apply_values[3][15:8]) : -1;
+    shift_next = apply_values[3][6:4] != case_values[3][6:4] ? int'(apply_values[3][6:4]) : -1;
+    switch_clock = -1;
+    for (int k = 0; k < SWITCH_CANDIDATES; k++) begin
+      edge_margin[k] = '{default: 0};
+      shift_ewma[k]  = '{default: EWMA_RESET};
+    end
+    noise_checked = cfec_dpi_case("apply_frame") < 0 && apply_values[0][0] == case_values[0][0];
 
     if (from_clock < 0) begin
       $display("apb traffic: off");
