@@ -507,7 +507,8 @@ counters at the end.
    * - seeded scenarios mixing modulation, core count, swaps, skew, noise,
        factor swings, idle clocks, backpressure and stall patterns
      - ``top_mix1_n32``, ``top_mix2_n32``, ``top_mix3_n32``, ``top_mix6_n32``,
-       ``top_mix7_n32``, ``top_mix8_n32``, ``top_mix9_n32``
+       ``top_mix7_n32``, ``top_mix8_n32``, ``top_mix9_n32``, ``top_mix13_n32``,
+       ``top_mix17_n32``, ``top_mix18_n32``
      -
    * - ``presetn`` with every CFG field away from its reset value, and
        ``presetn`` and ``rst_n`` a few clocks apart in either order
@@ -578,6 +579,10 @@ reaches:
   on its first match, with a core that dies for two frames.
 - ``top_qpsk_margin_clamp_n32`` clamps a ``READ_MARGIN`` of 200 to 48.
 - ``top_mix7_n32`` to ``top_mix9_n32`` draw from seeds of their own.
+- ``top_mix13_n32``, ``top_mix17_n32`` and ``top_mix18_n32`` are the draws of
+  mixes 11 to 34 that fail. Each leaves a frame at or after an apply's
+  boundary with flagged data that differs from the model, and they stay known
+  issues until the difference is traced.
 - ``top_qpsk_apb_traffic_n32`` applies new values of every CFG field but
   ``MOD``, ``CORE_EN`` and ``REL_THR`` under traffic, after clearing
   ``APPLY_DONE``.
