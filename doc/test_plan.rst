@@ -556,7 +556,7 @@ The cases added for the release reach these behaviours, which no earlier case
 reaches:
 
 - ``top_qpsk_presetn_config_n32`` puts the reset set in force over non-default
-  values of every field, so the lag rule resynchronizes when ``READ_MARGIN``
+  values of every field, so the read side resynchronizes once ``READ_MARGIN``
   falls from 20 to 4, and the rewrite applies them again.
 - ``top_qpsk_presetn_then_rst_n32`` lowers ``rst_n`` while the apply that
   follows ``presetn`` is pending, so it loads once the read side is not
@@ -620,8 +620,9 @@ With ``+apb_snapshot_clear`` every other snapshot also clears the counters, and
 the values taken before each clear are added back, so the sums must still
 follow the model and the reference.
 
-The decoder counters get two blocks of slack below because the design counts
-a block a few clocks before the corrections of the rows ahead of it. About one
+The decoder counters get two blocks of slack below because the design shows a
+block in ``BLOCKS_DECODED`` a few clocks before the corrections of the rows
+ahead of it. About one
 snapshot in 50 sees ``BLOCKS_DECODED`` at B with a ``CORR`` counter still at
 the model's total after B-2 blocks. The interface specification gives no
 latency between the two, so the slack stays until it does. ``+apb_probe``
