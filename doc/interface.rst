@@ -932,7 +932,9 @@ Registers
 ---------
 
 All registers are 32 bits wide on word addresses. Reads of unmapped addresses
-return zero with ``pslverr`` set. Writes to read-only bits are ignored.
+return zero with ``pslverr`` set, and writes to them are ignored with
+``pslverr`` set. Writes to read-only registers and bits are ignored without an
+error.
 ``pstrb`` is honoured on RW registers. ``pready`` is high outside reset, so
 every transfer takes two clocks.
 
