@@ -71,6 +71,7 @@ module cfec_arbiter_harness
   assign fill.erased = 1'b0;
   assign fill.discontinuity = 1'b0;
   assign fill.three_core = 1'b0;
+  assign fill.rel_threshold = 2'd3;
 
   assign store_control.leading_store = store_t'(fill_block);
   assign store_control.accumulator_store = store_t'(fill_block + slot_t'(1));

@@ -58,6 +58,7 @@ module cfec_sched_harness
   assign fill.erased = fill_erased;
   assign fill.discontinuity = fill_discontinuity;
   assign fill.three_core = three_core;
+  assign fill.rel_threshold = rel_threshold;
   assign fill.flush = fill_flush && !fill_valid && write_index == '0;
 
   // FREE CONTROL

@@ -157,13 +157,13 @@ module cfec_proof_top
   assign fill.erased = 1'b0;
   assign fill.discontinuity = 1'b0;
   assign fill.three_core = 1'b0;
+  assign fill.rel_threshold = rel_threshold;
   assign fill.flush = 1'b0;
 
   // ROLES
   assign window_control.fill_slot = block_slot;
   assign window_control.drain_start = drain_start_now;
   assign window_control.drain_slot = block_slot + slot_t'(1);
-  assign window_control.rel_threshold = rel_threshold;
 
   assign store_control.leading_store = store_t'(block_slot);
   assign store_control.accumulator_store = store_t'(block_slot + slot_t'(1));

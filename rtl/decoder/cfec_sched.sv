@@ -288,7 +288,6 @@ module cfec_sched
   assign window_control.fill_slot = fill_block;
   assign window_control.drain_start = drain_start;
   assign window_control.drain_slot = drain_slot;
-  assign window_control.rel_threshold = cfg.rel_threshold;
 
   assign status.block_decoded = drain_start;
   assign status.block_uncorrectable = drain_start && drain_flagged;

@@ -43,8 +43,8 @@ module cfec_window
     for (int offset = 0; offset < ROWS_PER_WRITE; offset++) begin
       for (int column = 0; column < N; column++) begin
         fill_hard_next[offset*N+column] = fill.rows[offset][column][SOFT_W-1];
-        fill_marks_next[offset][column] = control.rel_threshold != '0
-            && fill.rows[offset][column][MAG_W-1:0] >= control.rel_threshold;
+        fill_marks_next[offset][column] = fill.rel_threshold != '0
+            && fill.rows[offset][column][MAG_W-1:0] >= fill.rel_threshold;
       end
     end
   end

@@ -148,6 +148,7 @@ module cfec_deskew
   logic read_frame_start;
   logic read_discontinuity;
   logic read_three_core;
+  logic [1:0] read_rel_threshold;
   logic read_resync;
   logic [CORES-1:0] read_lane_served;
   logic [CORES-1:0][1:0] read_lane_source;
@@ -160,6 +161,7 @@ module cfec_deskew
       .tick              (tick),
       .modulation        (cfg.modulation),
       .three_core        (cfg.three_core),
+      .rel_threshold     (cfg.rel_threshold),
       .core_enable       (sample_enable),
       .read_margin       (cfg.read_margin),
       .lost_frames       (cfg.lost_frames),
@@ -188,6 +190,7 @@ module cfec_deskew
       .read_frame_start  (read_frame_start),
       .read_discontinuity(read_discontinuity),
       .read_three_core   (read_three_core),
+      .read_rel_threshold(read_rel_threshold),
       .read_lane_served  (read_lane_served),
       .read_lane_source  (read_lane_source),
       .synced            (deskew_synced),
@@ -205,6 +208,7 @@ module cfec_deskew
   logic data_frame_start;
   logic data_discontinuity;
   logic data_three_core;
+  logic [1:0] data_rel_threshold;
   logic [CORES-1:0] data_served;
   logic [CORES-1:0][1:0] data_source;
 
@@ -214,6 +218,7 @@ module cfec_deskew
       data_frame_start <= 1'b0;
       data_discontinuity <= 1'b0;
       data_three_core <= 1'b0;
+      data_rel_threshold <= 2'd3;
       data_served <= '0;
       data_source <= '0;
     end else begin
@@ -222,6 +227,7 @@ module cfec_deskew
         data_frame_start <= read_frame_start;
         data_discontinuity <= read_frame_start && read_discontinuity;
         data_three_core <= read_three_core;
+        data_rel_threshold <= read_rel_threshold;
         data_served <= read_lane_served;
         data_source <= read_lane_source;
       end
@@ -235,6 +241,7 @@ module cfec_deskew
       out.frame_start <= 1'b0;
       out.discontinuity <= 1'b0;
       out.three_core <= 1'b0;
+      out.rel_threshold <= 2'd3;
       out.erased <= '0;
       out.substituted <= '0;
     end else begin
@@ -244,6 +251,7 @@ module cfec_deskew
         out.frame_start <= data_frame_start;
         out.discontinuity <= data_discontinuity;
         out.three_core <= data_three_core;
+        out.rel_threshold <= data_rel_threshold;
         for (int lane = 0; lane < CORES; lane++) begin
           out.erased[lane] <= data_served[lane] && read_data[data_source[lane]][WORD_W-1];
           out.substituted[lane] <= !data_served[lane];

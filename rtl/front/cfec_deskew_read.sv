@@ -14,6 +14,7 @@ module cfec_deskew_read
     // Active configuration
     input modulation_e             modulation,
     input logic                    three_core,
+    input logic        [      1:0] rel_threshold,
     input logic        [CORES-1:0] core_enable,
     input logic        [      7:0] read_margin,
     input logic        [      7:0] lost_frames,
@@ -48,6 +49,7 @@ module cfec_deskew_read
     output logic                            read_frame_start,
     output logic                            read_discontinuity,
     output logic                            read_three_core,
+    output logic [      1:0]                read_rel_threshold,
     output logic [CORES-1:0]                read_lane_served,    // per logical lane
     output logic [CORES-1:0][          1:0] read_lane_source,
 
@@ -118,6 +120,7 @@ module cfec_deskew_read
   logic [7:0] boundary_margin;
   logic [7:0] boundary_lost;
   logic boundary_three_core;
+  logic [1:0] boundary_rel_threshold;
   logic [CORES-1:0] boundary_enable;
 
   always_ff @(posedge clk) begin
@@ -127,6 +130,7 @@ module cfec_deskew_read
       boundary_margin <= 8'd1;
       boundary_lost <= '0;
       boundary_three_core <= 1'b0;
+      boundary_rel_threshold <= 2'd3;
       boundary_enable <= '1;
     end else if (frame_boundary) begin
       boundary_frame <= live_frame;
@@ -134,6 +138,7 @@ module cfec_deskew_read
       boundary_margin <= live_margin;
       boundary_lost <= lost_frames;
       boundary_three_core <= three_core;
+      boundary_rel_threshold <= rel_threshold;
       boundary_enable <= core_enable;
     end
   end
@@ -391,6 +396,7 @@ module cfec_deskew_read
   logic [7:0] config_limit;
   logic [7:0] config_lost;
   logic config_three_core;
+  logic [1:0] config_rel_threshold;
   lead_t [CORES-1:0] s1_lead;
   logic [CORES-1:0] s1_far;
   logic [CORES-1:0] s1_servable;
@@ -407,6 +413,7 @@ module cfec_deskew_read
       config_limit <= 8'(SKEW_QPSK);
       config_lost <= '0;
       config_three_core <= 1'b0;
+      config_rel_threshold <= 2'd3;
       s1_lead <= '0;
       s1_far <= '0;
       s1_servable <= '0;
@@ -422,6 +429,7 @@ module cfec_deskew_read
         config_limit <= boundary_limit;
         config_lost <= boundary_lost;
         config_three_core <= boundary_three_core;
+        config_rel_threshold <= boundary_rel_threshold;
         for (int lane = 0; lane < CORES; lane++) begin
           lead_t age;
           age = lead_t'(s0_newest_age[lane]);
@@ -590,6 +598,7 @@ module cfec_deskew_read
   logic frame_discontinuity;
   logic [POSITION_W-1:0] frame_data;  // data clocks of the frame being read
   logic frame_three_core;
+  logic [1:0] frame_rel_threshold;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -635,6 +644,7 @@ module cfec_deskew_read
       frame_data <= POSITION_W'(DATA_CLOCKS_4);
       frame_discontinuity <= 1'b0;
       frame_three_core <= 1'b0;
+      frame_rel_threshold <= 2'd3;
     end else if (tick) begin
       if (s3_valid && !resync_now) begin
         reading <= 1'b1;
@@ -651,6 +661,7 @@ module cfec_deskew_read
             : POSITION_W'(DATA_CLOCKS_4);
         frame_discontinuity <= first_after_sync;
         frame_three_core <= config_three_core;
+        frame_rel_threshold <= config_rel_threshold;
       end else begin
         if (reading) begin
           read_index <= read_index + 1'b1;
@@ -682,6 +693,7 @@ module cfec_deskew_read
   assign read_frame_start = read_index == '0;
   assign read_discontinuity = frame_discontinuity;
   assign read_three_core = frame_three_core;
+  assign read_rel_threshold = frame_rel_threshold;
   assign read_lane_source = frame_source;
 
 endmodule

@@ -114,21 +114,25 @@ module cfec_interleaver
   soft_t [1:0][CORES-1:0][CORE_BITS-1:0] words;
   logic [1:0][CORES-1:0] word_erased;
   logic three_core_frame;
+  logic [1:0] rel_threshold_frame;
   logic discontinuity_frame;
   logic in_frame;
   logic [DATA_CLOCK_W-1:0] data_clock;
   logic [DATA_CLOCK_W-1:0] data_clock_next;
   logic [WRITE_W-1:0] write_count;
   logic three_core_next;
+  logic [1:0] rel_threshold_next;
   logic write_now;
   logic write_pending;
   logic [TERMS-1:0] write_select;
   logic [WRITE_W-1:0] write_number;
   logic write_discontinuity;
   logic write_three_core;
+  logic [1:0] write_rel_threshold;
 
   assign data_clock_next = in.frame_start ? '0 : data_clock + 1'b1;
   assign three_core_next = in.frame_start ? in.three_core : three_core_frame;
+  assign rel_threshold_next = in.frame_start ? in.rel_threshold : rel_threshold_frame;
   assign write_now = in.valid && (in.frame_start || in_frame)
       && (!three_core_next || data_clock_next[1:0] != 2'd0)
       && (in.frame_start || int'(write_count) < WRITES_PER_FRAME);
@@ -146,6 +150,7 @@ module cfec_interleaver
     if (!rst_n) begin
       in_frame <= 1'b0;
       three_core_frame <= 1'b0;
+      rel_threshold_frame <= 2'd3;
       discontinuity_frame <= 1'b0;
       data_clock <= '0;
       write_count <= '0;
@@ -154,11 +159,13 @@ module cfec_interleaver
       write_number <= '0;
       write_discontinuity <= 1'b0;
       write_three_core <= 1'b0;
+      write_rel_threshold <= 2'd3;
     end else begin
       write_pending <= write_now;
       if (in.valid && in.frame_start) begin
         in_frame <= 1'b1;
         three_core_frame <= in.three_core;
+        rel_threshold_frame <= in.rel_threshold;
         discontinuity_frame <= in.discontinuity;
       end
       if (in.valid && (in.frame_start || in_frame)) begin
@@ -173,6 +180,7 @@ module cfec_interleaver
         write_number <= in.frame_start ? '0 : write_count;
         write_discontinuity <= in.frame_start ? in.discontinuity : discontinuity_frame;
         write_three_core <= three_core_next;
+        write_rel_threshold <= rel_threshold_next;
         for (int term = 0; term < TERMS; term++) begin
           if (three_core_next) begin
             write_select[term] <= term >= FOUR_PHASES
@@ -315,6 +323,7 @@ module cfec_interleaver
       fill.erased <= write_erased;
       fill.discontinuity <= write_number == '0 && write_discontinuity;
       fill.three_core <= write_three_core;
+      fill.rel_threshold <= write_rel_threshold;
     end
   end
 

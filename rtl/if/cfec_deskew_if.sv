@@ -9,12 +9,15 @@ interface cfec_deskew_if;
   logic frame_start;  // data clock 0 of a frame
   logic discontinuity;  // with frame_start, first frame after a synchronization
   logic three_core;  // frame layout, constant within a frame
+  logic [1:0] rel_threshold;  // REL_THR of the frame, constant within a frame
   logic resync;  // pulse, the read side resynchronizes after the frame last sent
 
   modport source(
-      output valid, soft_bits, erased, substituted, frame_start, discontinuity, three_core, resync
+      output valid, soft_bits, erased, substituted, frame_start, discontinuity, three_core,
+      rel_threshold, resync
   );
   modport sink(
-      input valid, soft_bits, erased, substituted, frame_start, discontinuity, three_core, resync
+      input valid, soft_bits, erased, substituted, frame_start, discontinuity, three_core,
+      rel_threshold, resync
   );
 endinterface

@@ -10,14 +10,15 @@ interface cfec_fill_if;
   logic erased;  // any bit of this write is erased or substituted
   logic discontinuity;  // first write of a frame after a resynchronization
   logic three_core;  // the write belongs to a three-core frame
+  logic [1:0] rel_threshold;  // REL_THR of the frame the write belongs to
   logic flush;  // no write: the read side resynchronizes after the frame just written
 
   modport source(
       output valid, rows, write_index, block_start, frame_start, erased, discontinuity, three_core,
-      flush
+      rel_threshold, flush
   );
   modport sink(
       input valid, rows, write_index, block_start, frame_start, erased, discontinuity, three_core,
-      flush
+      rel_threshold, flush
   );
 endinterface

@@ -3,10 +3,9 @@ interface cfec_window_ctrl_if;
   import cfec_pkg::*;
 
   slot_t fill_slot;  // slot of the block being filled
-  logic drain_start;  // pulse, drain_slot flip states are final
+  logic  drain_start;  // pulse, drain_slot flip states are final
   slot_t drain_slot;
-  logic [1:0] rel_threshold;
 
-  modport scheduler(output fill_slot, drain_start, drain_slot, rel_threshold);
-  modport window(input fill_slot, drain_start, drain_slot, rel_threshold);
+  modport scheduler(output fill_slot, drain_start, drain_slot);
+  modport window(input fill_slot, drain_start, drain_slot);
 endinterface

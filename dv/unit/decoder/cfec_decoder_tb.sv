@@ -97,6 +97,7 @@ module cfec_decoder_tb;
 
   assign rel_threshold_bits = 2'(rel_threshold);
   assign gate_enable_bit = gate_enable != 0;
+  assign fill.rel_threshold = rel_threshold_bits;
 
   assign cfg.modulation = MOD_QPSK;
   assign cfg.core_enable = '1;

@@ -203,6 +203,7 @@ module cfec_decoder_smoke_tb;
 
     cfg.gate_enable = gate_enable != 0;
     cfg.rel_threshold = 2'd3;
+    fill.rel_threshold = 2'd3;
     cfg.three_core = 1'b0;
     cfec_smoke_init(N, seed);
 

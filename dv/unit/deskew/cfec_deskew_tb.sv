@@ -120,6 +120,7 @@ module cfec_deskew_tb;
     run_t run[CORES];  // null for a substituted logical lane
     bit discontinuity;
     bit three_core;
+    bit [1:0] rel_threshold;
     int read_time;
   } read_frame_t;
 
@@ -129,6 +130,7 @@ module cfec_deskew_tb;
     bit frame_start;
     bit discontinuity;
     bit three_core;
+    bit [1:0] rel_threshold;
     logic [CORES-1:0] erased;
     logic [CORES-1:0] substituted;
     soft_t [CORES-1:0][CORE_BITS-1:0] soft_bits;
@@ -311,6 +313,7 @@ module cfec_deskew_tb;
       model_lost = any_served ? 0 : (model_lost < 255 ? model_lost + 1 : 255);
       frame.discontinuity = model_first;
       frame.three_core = cfg.three_core;
+      frame.rel_threshold = cfg.rel_threshold;
       frame.read_time = now;
       model_first = 1'b0;
       expected_frames.push_back(frame);
@@ -550,6 +553,7 @@ module cfec_deskew_tb;
         beat.frame_start = deskewed.frame_start;
         beat.discontinuity = deskewed.discontinuity;
         beat.three_core = deskewed.three_core;
+        beat.rel_threshold = deskewed.rel_threshold;
         beat.erased = deskewed.erased;
         beat.substituted = deskewed.substituted;
         beat.soft_bits = deskewed.soft_bits;
@@ -587,14 +591,16 @@ module cfec_deskew_tb;
         beats_checked++;
         if (beat.frame_start != (data_clock == 0)
             || beat.discontinuity != (data_clock == 0 && frame.discontinuity)
-            || beat.three_core != frame.three_core) begin
+            || beat.three_core != frame.three_core
+            || beat.rel_threshold != frame.rel_threshold) begin
           fail($sformatf(
-               "frame %0d data clock %0d: start %0b disc %0b three %0b",
+               "frame %0d data clock %0d: start %0b disc %0b three %0b threshold %0d",
                frame_number,
                data_clock,
                beat.frame_start,
                beat.discontinuity,
-               beat.three_core
+               beat.three_core,
+               beat.rel_threshold
                ));
         end
         if (data_clock == 0 && fixed_timing) begin
@@ -686,6 +692,7 @@ module cfec_deskew_tb;
     cfg.modulation = modulation;
     cfg.core_enable = enable;
     cfg.three_core = $countones(enable) == 3;
+    cfg.rel_threshold = 2'($urandom_range(3));
     cfg.read_margin = 8'(read_margin);
     cfg.lost_frames = 8'(lost);
     cfg.resync_request = 1'b0;

@@ -16,6 +16,7 @@ module cfec_interleaver_tb;
     bit erased;
     bit discontinuity;
     bit three_core;
+    bit [1:0] rel_threshold;
   } write_t;
 
   logic clk;
@@ -54,6 +55,7 @@ module cfec_interleaver_tb;
   soft_t stream_bits[TRIBS][STREAM_BITS];
   bit stream_erased[TRIBS][STREAM_BITS];
   int stream_length;
+  bit [1:0] rel_threshold;  // REL_THR of the frame being driven
   write_t expected[$];
   write_t observed[$];
 
@@ -107,6 +109,7 @@ module cfec_interleaver_tb;
       write.frame_start = first == 0;
       write.discontinuity = first == 0 && discontinuity;
       write.three_core = three_core;
+      write.rel_threshold = rel_threshold;
       expected.push_back(write);
     end
     for (int tributary = 0; tributary < tributaries; tributary++) begin
@@ -195,6 +198,7 @@ module cfec_interleaver_tb;
       write.erased = fill.erased;
       write.discontinuity = fill.discontinuity;
       write.three_core = fill.three_core;
+      write.rel_threshold = fill.rel_threshold;
       observed.push_back(write);
     end
   end
@@ -221,11 +225,13 @@ module cfec_interleaver_tb;
       end
       if (got.write_index != want.write_index || got.block_start != want.block_start
           || got.frame_start != want.frame_start || got.erased != want.erased
-          || got.discontinuity != want.discontinuity || got.three_core != want.three_core) begin
+          || got.discontinuity != want.discontinuity || got.three_core != want.three_core
+          || got.rel_threshold != want.rel_threshold) begin
         $display(
-            "ERROR: write %0d marks: got index %0d block %0b frame %0b erased %0b disc %0b three %0b, expected erased %0b disc %0b three %0b",
+            "ERROR: write %0d marks: got index %0d block %0b frame %0b erased %0b disc %0b three %0b threshold %0d, expected erased %0b disc %0b three %0b threshold %0d",
             want.write_index, got.write_index, got.block_start, got.frame_start, got.erased,
-            got.discontinuity, got.three_core, want.erased, want.discontinuity, want.three_core);
+            got.discontinuity, got.three_core, got.rel_threshold, want.erased, want.discontinuity,
+            want.three_core, want.rel_threshold);
         errors++;
       end
     end
@@ -261,6 +267,7 @@ module cfec_interleaver_tb;
     deskewed.frame_start <= frame_start;
     deskewed.discontinuity <= discontinuity;
     deskewed.three_core <= three_core;
+    deskewed.rel_threshold <= rel_threshold;
     if (capture) capture_clock(word, erased | substituted);
     @(negedge clk);
   endtask
@@ -279,6 +286,7 @@ module cfec_interleaver_tb;
     clocks = three_core ? DATA_CLOCKS_3 : DATA_CLOCKS_4;
     discontinuity = $urandom_range(3) == 0;
     erase_percent = $urandom_range(3) == 0 ? 0 : $urandom_range(4);
+    rel_threshold = 2'($urandom_range(3));
     stream_length = 0;
     frame_driven = 1'b1;
     for (int data_clock = 0; data_clock < clocks; data_clock++) begin
@@ -323,6 +331,7 @@ module cfec_interleaver_tb;
     deskewed.frame_start <= frame_start;
     deskewed.discontinuity <= discontinuity;
     deskewed.three_core <= three_core;
+    deskewed.rel_threshold <= rel_threshold;
     capture_clock(word, erased | substituted);
     @(negedge clk);
   endtask
@@ -341,6 +350,7 @@ module cfec_interleaver_tb;
     deskewed.erased = '0;
     deskewed.substituted = '0;
     deskewed.three_core = 1'b0;
+    deskewed.rel_threshold = 2'd3;
     deskewed.resync = 1'b0;
     flushes = 0;
     rst_n = 1'b0;

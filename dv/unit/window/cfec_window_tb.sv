@@ -324,8 +324,8 @@ module cfec_window_tb;
           soft_t soft_bit;
           soft_bit = fill.rows[offset][column];
           model_hard[slot][row][column] = soft_bit[SOFT_W-1];
-          model_mark[slot][row][column] = control.rel_threshold != 0
-              && soft_bit[MAG_W-1:0] >= control.rel_threshold;
+          model_mark[slot][row][column] = fill.rel_threshold != 0
+              && soft_bit[MAG_W-1:0] >= fill.rel_threshold;
           model_flip[slot][row][column] = 1'b0;
         end
       end
@@ -418,7 +418,7 @@ module cfec_window_tb;
       choose_pace();
     end
     control.fill_slot = slot_t'(wrap_slot(block));
-    if (random_below(64) == 0) control.rel_threshold = 2'(random_below(4));
+    if (random_below(64) == 0) fill.rel_threshold = 2'(random_below(4));
 
     if (slots < ISSUE_SLOTS && random_below(100) < advance_percent) begin
       issue_slot();
@@ -452,7 +452,7 @@ module cfec_window_tb;
     errors = 0;
     cycle = 0;
     blocks_total = 0;
-    control.rel_threshold = 2'd3;
+    fill.rel_threshold = 2'd3;
     reset_at_block = blocks_wanted / 2 + random_below(4);
     drive_idle();
     rst_n = 1'b0;
