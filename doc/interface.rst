@@ -836,8 +836,11 @@ The deskew counts time in valid clocks. These rules fix the edges:
 - At the frame boundary where an apply loads, the read side decides that frame
   with the old settings and lane states, and times and reads it with the old
   frame length and core count. The new settings govern the frames from the
-  next boundary on. The change of modulation or core count then sends the
-  aligners to hunt, and the data clocks they no longer write are substituted.
+  next boundary on. ``REL_THR`` is such a frame setting, so it marks the bits
+  of the frames read from the boundary after the load on, and the frame read
+  at the load boundary keeps the old value. The change of modulation or core
+  count then sends the aligners to hunt, and the data clocks they no longer
+  write are substituted.
 
 Interleaver
 -----------
