@@ -611,7 +611,11 @@ void cfec_channel_next(cfec_channel_t *channel, cfec_channel_clock_t *out) {
     int per_clock;
 
     if (p == spec->slip_port && clock == spec->slip_clock) channel->pointer[p] += spec->slip_symbols;
-    while (stream->length < channel->pointer[p] + CFEC_MAX_LANES) generate_frame(channel);
+    /* Generate the first frame even at a lag of CFEC_MAX_LANES symbols or more, because the
+       leading random symbols take their modulation from it */
+    while (stream->length == 0 || stream->length < channel->pointer[p] + CFEC_MAX_LANES) {
+      generate_frame(channel);
+    }
 
     modulation = channel->pointer[p] >= 0 ? stream->modulation[channel->pointer[p]]
                                           : stream->modulation[0];
