@@ -1041,9 +1041,40 @@ net or a negative slack.
      - 0
      - 0
      - 2 h 40 min 58 s / 4.1 GB
+   * - ``cfec_synd_store_bypass``
+     - 6,724
+     - 717 um²
+     - 51%
+     - +25.9 / +517.6 ps
+     - +233.0 / +136.0 ps
+     - 0
+     - 0
+     - 1 h 15 min 51 s / 1.3 GB
+   * - ``cfec_deskew``
+     - 13,072 and 4 macros
+     - 2,686 um²
+     - 43%
+     - +482.4 / +740.0 ps
+     - +25.0 / +4.2 ps
+     - 0
+     - 0
+     - 1 h 32 min 21 s / 4.5 GB from global routing on
+   * - ``cfec_regs``
+     - 16,738
+     - 2,295 um²
+     - 42%
+     - +736.7 / +858.8 ps
+     - +22.1 / +22.7 ps
+     - 0
+     - 0
+     - 1 h 43 min 31 s / 5.5 GB from global routing on
 
 Every row was measured with ``make pnr PNR_TOPS=<block>``, except the engine
-bank. Its layout ran outside the make targets, before ``make pnr`` existed,
+bank. The runs of the deskew and the registers were stopped in detailed
+routing and later taken up again from their global routing results, with the same flow call, timing step and report
+script (the RTL and the config had not changed in between). Their run time
+counts from global routing on, and the steps before it took about 26 and 41
+minutes. Its layout ran outside the make targets, before ``make pnr`` existed,
 with the same flow call, timing step and report script. The combiner's run
 stopped after its timing step, when its copy of ``scripts/pnr.sh`` was edited
 under it, so its row was printed by ``scripts/pnr_report.py

@@ -908,7 +908,9 @@ or not idle clocks follow clock 1000.
 
 A change of modulation or core count breaks traffic, because the far end
 changes its frames too. Each aligner goes back to hunt at the first valid word
-whose modulation or core count differs from that of the valid word before it.
+whose modulation or core count differs from that of the valid word before it,
+and the hunt takes only alignment words that start in words entered under the
+new settings.
 An aligner writes a data clock when it takes the word that follows the one
 holding the first DP symbol of that data clock, so a data clock is written only
 when that word entered under the same settings. With the ports skewed by part
