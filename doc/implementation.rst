@@ -979,14 +979,14 @@ net or a negative slack.
      - 0
      - 2 h 54 min / 3.0 GB
    * - ``cfec_aligner``
-     - 6,484
-     - 903 um²
+     - 6,194
+     - 883 um²
      - 44%
-     - +1,117.2 / +1,447.3 ps
-     - +36.5 / +8.8 ps
+     - +1,223.2 / +1,503.2 ps
+     - +10.9 / +16.2 ps
      - 0
      - 0
-     - 1 h 46 min / 3.6 GB
+     - 48 min 51 s / 2.5 GB
    * - ``cfec_output_stage``
      - 1,646 and 2 macros
      - 731 um²
@@ -1094,16 +1094,20 @@ release, two at a time on two cores beside test builds and syntheses.
 The minimum input delay of the SDC was 20 ps at first, then 250 ps, then
 100 ps and now 75 ps, and the layouts were made at different values:
 
-- The scheduler, the deframer and the interleaver were laid out with 75 ps.
+- The scheduler, the deframer, the interleaver, the deskew, the registers
+  and the store bypass were laid out with 75 ps.
 - The combiner and the hold buffer were laid out with 250 ps, so their input
   hold paths have not been checked at 75 ps.
-- The engine bank and the aligner, and the window slot's last run, were
-  synthesized against 20 ps, so their input hold paths were repaired against
-  the smaller delay, which is the stricter check.
+- The aligner was laid out again with 75 ps and the RTL of this release. Its
+  earlier run (6,484 cells, +1,117.2 / +1,447.3 ps setup, +36.5 / +8.8 ps hold,
+  1 h 46 min) was synthesized against 20 ps.
+- The engine bank was synthesized against 20 ps, so its input hold paths were
+  repaired against the smaller delay, which is the stricter check.
 - The output stage's value is not recorded.
 
-Setup depends on none of these values. The combiner, the aligner and the
-engine bank have changed since their layouts.
+Setup depends on none of these values. The combiner and the engine bank have
+changed since their layouts, and the deskew and the interleaver have since
+gained the two bits of a frame's ``REL_THR`` that travel with its data.
 
 The scheduler's worst setup path at both corners runs straight from an input
 to an output (``store_control.zero`` to ``issue.bank_read``). It meets the 40
@@ -1118,6 +1122,14 @@ The combiner had failed in clock tree synthesis against the 20 ps minimum
 input delay. With 250 ps its clock tree step found no hold violation. Its
 detailed routing was left with one violation after the fourth iteration and
 cleared it in the first stubborn-tile iteration, after 71 minutes in all.
+With 75 ps and the RTL of this release it failed again in clock tree
+synthesis (``make pnr PNR_TOPS=cfec_combiner``, 4 min 43 s). Hold repair
+stopped at the flow's buffer limit after 649 hold buffers, with -140.5 ps at
+BC left into the registers that take the samples (``compare_amplitude``,
+``compare_sign``, ``compare_distance``) and the configuration bits. These sit
+behind the core's clock gate, so their clock arrives well after the 75 ps at
+which an input may change. Two attempts have now failed at the smaller
+delays, so the combiner stands as a known issue with its clean run at 250 ps.
 
 Blocks not yet laid out
 ~~~~~~~~~~~~~~~~~~~~~~~
