@@ -681,6 +681,8 @@ module cfec_deskew_tb;
   endtask
 
   // SCENARIOS
+  int scenarios_started = 0;
+
   task automatic start_scenario(input modulation_e modulation, input logic [CORES-1:0] enable,
                                 input int read_margin, input int lost, input int gaps);
     rst_n = 1'b0;
@@ -692,7 +694,11 @@ module cfec_deskew_tb;
     cfg.modulation = modulation;
     cfg.core_enable = enable;
     cfg.three_core = $countones(enable) == 3;
-    cfg.rel_threshold = 2'($urandom_range(3));
+    // A drawn threshold moves the random stream of every later scenario, so
+    // it is drawn only with +random_threshold and cycles otherwise.
+    cfg.rel_threshold = $test$plusargs("random_threshold") ? 2'($urandom_range(3))
+        : 2'(scenarios_started % 4);
+    scenarios_started++;
     cfg.read_margin = 8'(read_margin);
     cfg.lost_frames = 8'(lost);
     cfg.resync_request = 1'b0;

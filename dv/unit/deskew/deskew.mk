@@ -17,5 +17,7 @@ TEST_SV := rtl/cfec_pkg.sv \
 	rtl/checkers/cfec_deskew_checker.sv \
 	dv/unit/deskew/deskew.vlt \
 	dv/unit/deskew/cfec_deskew_tb.sv
+# PLUSARGS adds testbench options, such as +random_threshold
+TEST_PLUSARGS := $(PLUSARGS)
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../../verilator.mk
