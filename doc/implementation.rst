@@ -589,13 +589,34 @@ that crosses a module boundary. The flip rows add about 0.2 ns.
 
 The flip path has had two restructurings. The tile decode had moved into each
 slot before the fourth attempt. After it, the arbiter merged the flips by slot
-and registered them, which is measured at unit level only. ``make synth
-SYN_BUILD=full SYN_TOP=cfec_window_slot`` gives +1,108.6 ps at WC from the
-registered flip ports to the flip states, against -7,743.4 ps before. The
-store also added the same-clock commits after its selects. Both changes came
-after the fourth attempt, so the full-size top of this release has not been
-synthesized whole. A whole-top run takes about 1.5 hours with its timing
-and needs 10 GB or more beside the test builds.
+and registered them, and ``make synth SYN_BUILD=full SYN_TOP=cfec_window_slot``
+gave +1,108.6 ps at WC from the registered flip ports to the flip states,
+against -7,743.4 ps before. The store also added the same-clock commits after
+its selects.
+
+The fifth attempt ran on the RTL with both changes, which is this release's
+RTL except that the frame's ``REL_THR`` did not yet travel with its data (a
+two-bit field beside the core count through the deskew read side and the
+interleaver, which replaced a configuration wire into the window). It ran
+beside four or five layouts and test builds at a load average of 10 to 16.
+Synthesis took 2 h 17 min 11 s at a peak of 10.2 GB and gave 4,033,787 cells
+with 8 ``fakeram7_64x256``, 69 ``fakeregfile_128x64`` and 16
+``fakeregfile_64x64`` macros, and the timing step took 12 minutes. With ideal
+clocks and no placement:
+
+- Every register path meets the clock. The worst is +196.3 ps at WC and
+  +1,367.6 ps at BC, in the arbiter's budget scan from ``budget_valid`` to
+  ``select_admitted``, where the data arrives at 2,245.8 ps through about 45
+  cells.
+  The flip path of the fourth attempt is gone.
+- The worst input path is from ``rst_n`` at -5,629.6 ps at WC and -1,540.6 ps
+  at BC, into a window slot's flip states. The synchronous reset is one net
+  to about a million flops and is not buffered until placement, so this path
+  has no meaningful figure before a layout.
+- Hold slack is +37.9 ps at WC and -11.9 ps at BC, before the clock tree and
+  hold repair, the same as in the reduced top.
+- Outputs meet their budget (+815.4 ps at WC, from ``presetn`` to
+  ``m_axis_tvalid``).
 
 .. list-table::
    :header-rows: 1
@@ -1041,6 +1062,15 @@ net or a negative slack.
      - 0
      - 0
      - 2 h 40 min 58 s / 4.1 GB
+   * - ``cfec_ram_1p`` (a stripe of a hard-decision bank, 64 by 16)
+     - 5,453
+     - 779 um²
+     - 41%
+     - +960.5 / +1,318.1 ps
+     - +20.8 / +28.9 ps
+     - 0
+     - 0
+     - 58 min 33 s / 2.5 GB
    * - ``cfec_synd_store_bypass``
      - 6,724
      - 717 um²
@@ -1134,21 +1164,26 @@ delays, so the combiner stands as a known issue with its clean run at 250 ps.
 Blocks not yet laid out
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-- ``cfec_tracker`` was stopped in global placement after 31 minutes, because
-  its detailed routing had taken 8.3 GB in the earlier run while less than
-  5 GB of memory was free. Its earlier run had reached detailed routing.
-- ``cfec_window_slot`` last ran with its pins on M4 and M5. It was left with
-  one M1 spacing violation between a gated clock net and a flop after the
-  fourth routing iteration, and the stubborn-tile iterations had not cleared
-  it after three and a half hours.
-- ``cfec_window_xbar`` failed in pin placement (6,521 ports against 2,980
-  positions on M4 and M5), before pins were allowed on M4 to M7. It no longer
-  carries the flips and has not been run since.
-- ``cfec_ram_1p`` in the window's shape is synthesized and meets setup and
-  hold at both corners (``make synth``), and its layout was stopped unfinished
-  when this release was made.
-- ``cfec_regs`` and ``cfec_deskew`` were in detailed routing, with the 75 ps
-  minimum input delay and the RTL of this release, when this release was
-  made.
-- ``cfec_commit_arbiter``, ``cfec_synd_store_slot`` and
-  ``cfec_synd_store_bypass`` have not been run.
+The last attempts, all with 75 ps and the RTL of this release, ran four or
+five at a time with two threads each, beside a full-size synthesis and test
+builds:
+
+- ``cfec_commit_arbiter`` (45,408 cells at 41% utilization) passed placement,
+  clock tree synthesis and global routing with +329.7 ps and then +284.6 ps
+  of setup slack at WC on estimated parasitics, and no negative slack. It was
+  stopped in the pin access of detailed routing, after 2 h 10 min, because it
+  could not finish before this release.
+- ``cfec_window_slot`` (10,344 cells at 39%) passed global routing with
+  +394.1 ps. Detailed routing left 4,325 violations after its first iteration
+  and was at 3,480 partway through the second when it was stopped after
+  1 h 10 min. Its earlier run, with pins on M4 and M5 only, was left with one
+  M1 spacing violation between a gated clock net and a flop after three and a
+  half hours of stubborn-tile iterations.
+- ``cfec_window_xbar`` (8,992 cells at 44%) now places its pins on M4 to M7
+  and passed global routing with +449.5 ps after clock tree synthesis. It was
+  in detailed routing (3,836 violations after the first iteration) when this
+  release was made.
+- ``cfec_tracker`` was stopped in global placement in an earlier run, because
+  its detailed routing had taken 8.3 GB in the run before while less than
+  5 GB of memory was free. It has not been run on this release.
+- ``cfec_synd_store_slot`` has not been run.

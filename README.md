@@ -115,8 +115,8 @@ the product's figures.
 | Engine-cycles active at 1 dB above threshold | at most 25% | met, 11.6% at 8.7 dB, 1.05 dB above the measured threshold of 7.65 dB | `make test` (`top_qpsk_target3_n128`) |
 | Window writes (flips) per bit position at 1 dB above threshold | at most 5% | met, 0.33% at 8.7 dB, 1.05 dB above the measured threshold of 7.65 dB | `make test` (`top_qpsk_target3_n128`) |
 | Commit budget P, smallest power of two within 0.05 dB of unlimited | rule of Threshold sweep in the test plan | met by P = 8, the RTL's value. P = 8 is 0.042 dB above unlimited with reliability marks and 0.043 dB without, each with a standard error of 0.002 dB (four and six seed sets of 12,000 blocks a point). | `make sweep` with the budget run's arguments (Threshold sweep in the test plan) |
-| Full-size clock, 2.5 ns | no negative setup or hold slack at WC and BC | not met. The full-size top of this release has not been synthesized whole. The last whole run, on earlier RTL, left -8,275.8 ps at WC. The last full-size run of each unit meets setup from register to register. | `make synth SYN_BUILD=full SYN_TOP=cfec_top` |
-| Layout sign-off of the reduced build | every block routed, no router DRC violation, no negative setup or hold slack at WC and BC | not met, 8 of 17 blocks clean | `make pnr` |
+| Full-size clock, 2.5 ns | no negative setup or hold slack at WC and BC | not met. The whole full-size top meets the clock on every register path after synthesis, +196.3 ps at WC and +1,367.6 ps at BC with ideal clocks, on the RTL of this release before the frame's `REL_THR` travelled with its data. The unbuffered `rst_n` net (-5,629.6 ps at WC) and hold at BC (-11.9 ps) wait for placement and the clock tree, and the full size is not laid out. | `make synth SYN_BUILD=full SYN_TOP=cfec_top` |
+| Layout sign-off of the reduced build | every block routed, no router DRC violation, no negative setup or hold slack at WC and BC | not met, 12 of 17 blocks clean, the combiner only with the earlier 250 ps minimum input delay | `make pnr` |
 | CI time, six targets | half an hour | not met. The best run, on the version with the apply cases, took 30 min 21 s on eight cores, and the last landing CI 36 min 27 s. This release took 56 min 5 s on six cores with layouts beside it. | `.ci/run` |
 
 Target 1 is checked on every block at full size with `tready` held high, the
@@ -146,8 +146,8 @@ Threshold sweep of the implementation notes.
 | Line, branch and cover-point coverage of the N = 32 and unit runs | 519 of 520 lines, 801 of 804 branches and all 85 planned cover points, with `c_budget_drop` excluded with its reason. A waiver whose text has moved fails the target. | `make coverage` |
 | Mutants, 30 deliberate test bugs in `mutants/ci.list` (m05, m11, m23 and m31 to m35 dropped, m36 to m38 drawn) | 29 passed on this release: 28 killed by their tests and m14 proved equivalent with eqy (`mutants/m14.eqy`). m16 is waived. | `make mutants` |
 | Synthesized output stage (N = 32) started from X in Icarus | every control output known from the first clock after reset | `make gate GATE_TOP=cfec_output_stage` |
-| Synthesized reduced top of this release started from X in Icarus | every control output known from the first clock after reset | `make gate` |
-| Synthesized reduced top of this release against the C model in Verilator on `qpsk_noisy_n32` | passes, 48 frames and 2,755 beats bit for bit, at most 172 clocks of latency | `make gate` |
+| Synthesized reduced top started from X in Icarus, netlist of this release before the frame's `REL_THR` travelled with its data | every control output known from the first clock after reset | `make gate` |
+| The same netlist against the C model in Verilator on `qpsk_noisy_n32` | passes, 48 frames and 2,755 beats bit for bit, at most 172 clocks of latency | `make gate` |
 
 The proof times are given in Formal proofs, and the gate-level checks are
 described in the implementation notes. `make gate` is not part of CI.
@@ -164,23 +164,23 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Run | Result |
 |---|---|
 | `make elab` on the full, reduced and proof builds | no unintended latch, combinational loop, undriven or multiply driven net, in the CI run of this release |
-| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` on this release | 556,001 cells, +898.0 ps setup at WC and +1,720.9 ps at BC from register to register, and -11.9 ps hold at BC with ideal clocks |
-| `make synth SYN_BUILD=full SYN_TOP=cfec_top`, fourth attempt, on earlier RTL | 3,772,149 cells, -8,275.8 ps at WC and -2,178.4 ps at BC through a net that this release removed |
-| `make synth SYN_BUILD=full SYN_TOP=<unit>`, last run of each unit | every unit meets setup from register to register at both corners. The arbiter's last run came before its select stage changed and had -116.1 ps at WC on an input-port path. |
-| `make pnr` | 8 of 17 blocks clean: the engine bank, the aligner, the output stage, the combiner, the scheduler, the deframer, the interleaver and the window's hold buffer. The others are unfinished or not run. |
+| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` on this release before the frame's `REL_THR` travelled with its data | 556,001 cells, +898.0 ps setup at WC and +1,720.9 ps at BC from register to register, and -11.9 ps hold at BC with ideal clocks |
+| `make synth SYN_BUILD=full SYN_TOP=cfec_top`, fifth attempt, on the same RTL | 4,033,787 cells and 93 macros in 2 h 17 min 11 s and 10.2 GB. Every register path meets the clock, +196.3 ps at WC and +1,367.6 ps at BC (the arbiter's budget scan), with ideal clocks. `rst_n` is -5,629.6 ps at WC before it is buffered, and hold is -11.9 ps at BC. |
+| `make synth SYN_BUILD=full SYN_TOP=<unit>`, last run of each unit | every unit meets setup from register to register at both corners |
+| `make pnr` | 12 of 17 blocks clean: the engine bank, the aligner, the output stage, the combiner (with 250 ps), the scheduler, the deframer, the interleaver, the deskew, the registers, the store bypass, the hard-decision stripe and the window's hold buffer. The arbiter, the window slot and the crossbar passed global routing with positive slack and did not finish detailed routing. The tracker and the store slot were not run. |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Full-size top not timed on this release | `make synth SYN_BUILD=full SYN_TOP=cfec_top` has not been run on the RTL of this release, so the paths between its units are not timed at full size. The last whole run, on earlier RTL, left -8,275.8 ps at WC through a net that is now gone. |
-| Commit arbiter select stage at full size | the slot decode added to the select stage costs about 313 ps at N = 32, and the full-size arbiter has not been synthesized since, so it is the main open timing risk at full size. |
+| Full-size top timed only before placement | the whole full-size top meets the clock on every register path after synthesis, with ideal clocks and no wire load. The `rst_n` net to about a million flops is unbuffered until placement (-5,629.6 ps at WC), hold at BC is -11.9 ps before hold repair, and no full-size layout exists to close either. The run came just before the frame's `REL_THR` travelled with its data, which adds two bits beside the core count through the deskew read side and the interleaver. |
+| Commit arbiter margin at full size | the worst register path of the whole full-size top is the arbiter's budget scan, with +196.3 ps at WC before placement. Wire delay after placement can take that margin. |
 | Reduced top hold at BC with ideal clocks | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -11.9 ps of hold slack at BC before placement and clock tree synthesis, which repair hold and run only on the blocks. |
-| Commit arbiter laid out whole above 40,000 cells | the arbiter is 45,582 cells at the reduced size, above the 40,000-cell mark, and `make pnr` lays it out whole. It has not been laid out yet. |
-| Layout of the reduced build not finished | 8 of the 17 blocks are clean. The tracker, the window slot, the crossbar, a hard-decision stripe, the registers and the deskew are unfinished, and the arbiter, the store slot and the store bypass have not been run. The combiner, the aligner and the engine bank have changed since their layouts. |
+| Commit arbiter laid out whole above 40,000 cells | the arbiter is 45,582 cells at the reduced size, above the 40,000-cell mark, and `make pnr` lays it out whole. Its layout passed global routing with +284.6 ps and was stopped in detailed routing. |
+| Layout of the reduced build not finished | 12 of the 17 blocks are clean. The arbiter, the window slot and the crossbar passed global routing with positive slack but did not finish detailed routing in the time there was (the window slot's earlier run also ended on a stubborn M1 spacing violation), and the tracker and the store slot were not run. The engine bank and the clean combiner run are of earlier RTL, and the deskew and the interleaver have since gained the two bits of a frame's `REL_THR`. |
 | Window and store logic outside any block | about 8,100 cells of the window and 7,146 cells of the store are their own logic, which is not a module, so `make pnr` has no block for it. |
-| Input hold of earlier layouts at 75 ps | the combiner and the hold buffer were laid out with a minimum input delay of 250 ps, and the output stage's value is not recorded, so their input hold paths have not been checked at the SDC's 75 ps. |
-| Port budgets between units | every block is timed with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The path from the arbiter's commit registers through its commit port logic into the store has not been timed end to end at full size. |
+| Combiner hold at 75 ps | with the SDC's 75 ps minimum input delay the combiner fails in clock tree synthesis, because hold repair stops at the flow's buffer limit (649 buffers, -140.5 ps at BC) into the sample registers behind the core's clock gate. It failed at 20 ps before and is clean at 250 ps. The hold buffer was laid out with 250 ps and the output stage's value is not recorded, so their input hold paths have not been checked at 75 ps. |
+| Port budgets between units | every block is laid out with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The paths between units are timed only in the whole full-size top before placement. |
 | CI time | the requirements aim at half an hour for the six targets. The best run took 30 min 21 s on eight cores and the last landing CI 36 min 27 s, and this release's run took 56 min 5 s on six cores with layouts beside it. |
 | No whole clean CI run of the release commit | the six-core `.ci/run` of this release failed `make coverage` on a moved waiver, and only `make coverage` was repeated after the waiver was moved. |
 | Excluded cover point | `c_budget_drop` cannot be reached at N = 32, and the full-size cases that reach it are built without coverage. It is excluded in `dv/coverage_waivers.txt` with this reason, and `make coverage` prints it. |
@@ -190,5 +190,8 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Threshold lag on a factor step | the factor strobed with a group sets the thresholds of the next group (Channel-quality tracker in the specification), so a step in the enhancement factor is quantized one group late, and two groups late after a group shorter than 8 valid clocks. At σ² = 1,024 a doubling of the factor marks wrong bits reliable at about 3e-5 for that group, computed as Q(4). Groups shorter than 16 valid clocks also bias E low, and repeated groups of fewer than 8 valid clocks never leave the reset set (the factor-step row of the design review). |
 | Reliability marks at LLR 16 | the default `make sweep` run, before the sweep's seeding changed, put the double-precision threshold with marks at LLR 12 about 0.04 dB lower (7.608 against 7.648 dB). The mark level follows the quantizer thresholds 4, 8 and 16, chosen so that a wrong bit is almost never marked. |
 | Equal erased frames in the scoreboard | after an output truncation the scoreboard pairs the design's frames with the model's by whole frames in stream order. Inside a run of identical erased frames a lost or duplicated frame cannot be seen in the data, and only the comparison of `OUT_TRUNCATIONS` and `OUT_DROPPED_BEATS` at the end of a case catches it. After `rst_n` the first frame whose first beat matches is still taken. |
+| Design against the specification at some applies | three drawn mixes fail and are listed in `dv/tests.list`. After an apply back to 16QAM an aligner can take an alignment word that starts in the last word entered under QPSK, so its port locks a frame early (`top_mix13_n32`). When an apply stops a port whose frame at the load boundary was entered on a missed alignment word, the design substitutes that lane for the whole frame, where the specification serves the data clocks the port wrote before the load (`top_mix17_n32`, `top_mix18_n32`). Only the data of flagged beats and a few corrected-bit counts differ from the model, and every unflagged beat equals the transmitted payload. |
+| Deskew reference with a drawn threshold | `deskew_threshold_n128` draws the frame's `REL_THR` per scenario, which moves the random stream of the deskew testbench. In one scenario with a lane beyond the skew limit a frame then leaves one clock earlier after its read time than the frames before it, after a resynchronization where the other trials count an overflow. It has not been traced to the design or the reference. `deskew_n32` and `deskew_n128` keep their earlier stimulus and pass. |
+| Counters in one snapshot | the APB check of the top-level testbench allows the correction counters to lag `BLOCKS_DECODED` by up to two blocks, because in the design `BLOCKS_DECODED` can lead the correction counters by a few clocks, and the specification gives no relation between the two. |
 | Proof times on a small machine | `make formal` runs at most as many tasks as there are cores, each with a limit of 600 s, and a task that reaches it fails. At a load average of about 30 the store tasks took up to 549 s, so a busy two-core machine can still reach the limit. |
 | ID bound at the unsynchronized timer | the model checks core IDs only at synchronized frame decisions, so the ID bound at boundaries of the unsynchronized timer is checked only by `deskew_n32` and by the absence of `ID_ALARM` in `top_qpsk_gap_apply*_n32`. A stopped core's aligner starts in hunt when it is enabled again, in the design and the model, and six cases check that `ID_ALARM` stays clear when it is (`top_qpsk_core_count_return_n32`, `top_qam16_core_count_return_n32`, `top_qpsk_core_swap_noise_n32`, `top_qpsk_core_swap_id_n32`, `top_qam16_core_swap_skew_n32`, `top_qpsk_presetn_at_load_n32`). |
