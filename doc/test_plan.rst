@@ -197,7 +197,12 @@ limit in both modulations, one lane beyond the limit, a lane locking a frame
 late at the limit, a slip of the latest lane at the limit with rejoins at the
 old and at an earlier skew, swapped and duplicate IDs, all lanes lost,
 software requests, the latency-bound rule, three cores, gaps in the line and
-a reset in traffic.
+a reset in traffic. Every output clock must carry the frame's ``REL_THR``,
+which cycles through its four values by scenario. With ``+random_threshold``
+(``deskew_threshold_n128``) it is drawn instead, which moves the random stream
+of every later scenario. That case fails in one scenario with a lane beyond
+the limit, where a frame leaves one clock earlier after its read time than the
+frames before it, and it stays a known issue until this is traced.
 
 .. list-table::
    :header-rows: 1
@@ -613,8 +618,9 @@ reaches:
 - ``top_mix7_n32`` to ``top_mix9_n32`` draw from seeds of their own.
 - ``top_mix13_n32``, ``top_mix17_n32`` and ``top_mix18_n32`` are the draws of
   mixes 11 to 34 that fail. Each leaves a frame at or after an apply's
-  boundary with flagged data that differs from the model, and they stay known
-  issues until the difference is traced.
+  boundary with flagged data that differs from the model. The differences are
+  traced to the design (the reasons in ``dv/tests.list``), and the cases stay
+  known issues until it is fixed.
 - ``top_qpsk_apb_traffic_n32`` applies new values of every CFG field but
   ``MOD``, ``CORE_EN`` and ``REL_THR`` under traffic, after clearing
   ``APPLY_DONE``.
