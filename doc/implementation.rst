@@ -618,6 +618,12 @@ clocks and no placement:
 - Outputs meet their budget (+815.4 ps at WC, from ``presetn`` to
   ``m_axis_tvalid``).
 
+Its named paths step was stopped by the out-of-memory killer at 17.6 GB again,
+with one layout and a CI run beside it, so ``make synth`` failed on that step
+and the named paths have no figure at full size. The timing step's summary
+above covers every path of the top, so the paths between units are within
+these figures.
+
 .. list-table::
    :header-rows: 1
 

@@ -173,7 +173,7 @@ Every run is described in Synthesis and Layout of the implementation notes.
 
 | Item | Reason |
 |---|---|
-| Full-size top timed only before placement | the whole full-size top meets the clock on every register path after synthesis, with ideal clocks and no wire load. The `rst_n` net to about a million flops is unbuffered until placement (-5,629.6 ps at WC), hold at BC is -11.9 ps before hold repair, and no full-size layout exists to close either. The run came just before the frame's `REL_THR` travelled with its data, which adds two bits beside the core count through the deskew read side and the interleaver. |
+| Full-size top timed only before placement | the whole full-size top meets the clock on every register path after synthesis, with ideal clocks and no wire load. The run's last step, the named paths, was stopped by the out-of-memory killer at 17.6 GB, so `make synth` ended in an error after its timing summary. The `rst_n` net to about a million flops is unbuffered until placement (-5,629.6 ps at WC), hold at BC is -11.9 ps before hold repair, and no full-size layout exists to close either. The run came just before the frame's `REL_THR` travelled with its data, which adds two bits beside the core count through the deskew read side and the interleaver. |
 | Commit arbiter margin at full size | the worst register path of the whole full-size top is the arbiter's budget scan, with +196.3 ps at WC before placement. Wire delay after placement can take that margin. |
 | Reduced top hold at BC with ideal clocks | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -11.9 ps of hold slack at BC before placement and clock tree synthesis, which repair hold and run only on the blocks. |
 | Commit arbiter laid out whole above 40,000 cells | the arbiter is 45,582 cells at the reduced size, above the 40,000-cell mark, and `make pnr` lays it out whole. Its layout passed global routing with +284.6 ps and was stopped in detailed routing. |
