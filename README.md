@@ -1,4 +1,4 @@
-# Cuamba-FEC 1.0
+# Cuamba-FEC
 
 Cuamba-FEC is the receive FEC of one four-core multicore fiber. It demaps the
 equalized samples of four cores (eight tributaries, two polarizations each)
@@ -21,6 +21,9 @@ on APB4.
                                              ▼ drain
  APB4 ◄──► registers, counters, irq    deframer ──► output FIFO ──► m_axis
 ```
+
+This is the candidate for version 1.0. The release waits for the layouts of
+the reduced build that Known issues lists as unfinished.
 
 Everything seen at the ports and registers is defined in the interface
 specification. The design review, the test plan, Formal proofs and the
