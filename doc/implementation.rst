@@ -1077,6 +1077,15 @@ net or a negative slack.
      - 0
      - 0
      - 58 min 33 s / 2.5 GB
+   * - ``cfec_window_xbar``
+     - 11,266
+     - 1,144 um²
+     - 44%
+     - +358.8 / +599.7 ps
+     - +139.0 / +95.6 ps
+     - 0
+     - 0
+     - 1 h 8 min 51 s / 2.4 GB
    * - ``cfec_synd_store_bypass``
      - 6,724
      - 717 um²
@@ -1152,7 +1161,11 @@ in the two neighbouring units at the top.
 
 The pins of a block may use M4 to M7, one track apart, because the crossbar
 has about 6,500 ports on 2,000 um². The engine bank and the window slot were
-placed before that setting, so their pins are on M4 and M5 only.
+placed before that setting, so their pins are on M4 and M5 only. With it the
+crossbar placed its pins, and its layout is clean. The crossbar holds no
+register, so its worst path runs from an input to an output
+(``newer_select`` to ``bank_row_marks``) within the 40 percent of the period
+that the port budgets leave it.
 
 The combiner had failed in clock tree synthesis against the 20 ps minimum
 input delay. With 250 ps its clock tree step found no hold violation. Its
@@ -1185,10 +1198,6 @@ builds:
   1 h 10 min. Its earlier run, with pins on M4 and M5 only, was left with one
   M1 spacing violation between a gated clock net and a flop after three and a
   half hours of stubborn-tile iterations.
-- ``cfec_window_xbar`` (8,992 cells at 44%) now places its pins on M4 to M7
-  and passed global routing with +449.5 ps after clock tree synthesis. It was
-  in detailed routing (3,836 violations after the first iteration) when this
-  release was made.
 - ``cfec_tracker`` was stopped in global placement in an earlier run, because
   its detailed routing had taken 8.3 GB in the run before while less than
   5 GB of memory was free. It has not been run on this release.
