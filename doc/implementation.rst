@@ -334,6 +334,13 @@ Runs
      - Worst setup slack WC / BC
      - Time / peak memory
    * - ``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``, this release
+       candidate
+     - 557,556
+     - 6 fakeregfile_128x64
+     - +890.3 / +1,727.7 ps
+     - 12 min 47 s / 1.6 GB
+   * - ``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``, before the frame's
+       ``REL_THR`` travelled with its data
      - 556,001
      - 6 fakeregfile_128x64
      - +898.0 / +1,720.9 ps
@@ -880,7 +887,7 @@ Layout
 
 ``make pnr`` lays out the reduced build (N = 32, 20 engines) with the stock
 flow on ASAP7, one unit at a time, from the same config and SDC as ``make
-synth``. The reduced top is 556,001 cells (``make synth SYN_BUILD=reduced
+synth``. The reduced top is 557,556 cells (``make synth SYN_BUILD=reduced
 SYN_TOP=cfec_top``), so it is never laid out whole. A unit that repeats is
 laid out once and stands for its copies. The window and the syndrome store
 are past 40,000 cells on their own, so the window goes as its slot, its

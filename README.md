@@ -73,7 +73,8 @@ notes.
 
 | Run | Cores | Wall time |
 |---|---|---|
-| `taskset -c 0-5 .ci/run` on this release, with two layouts and a gate-level build beside it | 6 | 56 min 5 s. `make coverage` failed on a waiver whose line had moved, and passed on the same data once the waiver was moved. |
+| `.ci/run` on this release candidate, with an empty home, beside a reduced-top synthesis and one layout | 8 | 36 min 10 s, every target passed |
+| `taskset -c 0-5 .ci/run` on an earlier state of this release, with two layouts and a gate-level build beside it | 6 | 56 min 5 s. `make coverage` failed on a waiver whose line had moved, and passed on the same data once the waiver was moved. |
 | `.ci/run` on the version with the apply cases, with nothing beside it | 8 | 30 min 21 s |
 | `.ci/run` in the CI that landed the version before this release | 8 | 36 min 27 s |
 | `taskset -c 0,1 .ci/run` on the version before this release's test changes, with a synthesis and test builds on the other cores | 2 | 1 h 27 min 3 s, within the CI's time limit of 120 minutes |
@@ -120,7 +121,7 @@ the product's figures.
 | Commit budget P, smallest power of two within 0.05 dB of unlimited | rule of Threshold sweep in the test plan | met by P = 8, the RTL's value. P = 8 is 0.042 dB above unlimited with reliability marks and 0.043 dB without, each with a standard error of 0.002 dB (four and six seed sets of 12,000 blocks a point). | `make sweep` with the budget run's arguments (Threshold sweep in the test plan) |
 | Full-size clock, 2.5 ns | no negative setup or hold slack at WC and BC | not met. The whole full-size top meets the clock on every register path after synthesis, +196.3 ps at WC and +1,367.6 ps at BC with ideal clocks, on the RTL of this release before the frame's `REL_THR` travelled with its data. The unbuffered `rst_n` net (-5,629.6 ps at WC) and hold at BC (-11.9 ps) wait for placement and the clock tree, and the full size is not laid out. | `make synth SYN_BUILD=full SYN_TOP=cfec_top` |
 | Layout sign-off of the reduced build | every block routed, no router DRC violation, no negative setup or hold slack at WC and BC | not met, 13 of 17 blocks clean, the combiner only with the earlier 250 ps minimum input delay | `make pnr` |
-| CI time, six targets | half an hour | not met. The best run, on the version with the apply cases, took 30 min 21 s on eight cores, and the last landing CI 36 min 27 s. This release took 56 min 5 s on six cores with layouts beside it. | `.ci/run` |
+| CI time, six targets | half an hour | not met. This release candidate took 36 min 10 s on eight cores with a synthesis and a layout beside it, and the best run, on the version with the apply cases, 30 min 21 s. `make lint` alone takes its first 12 minutes or so on one core. | `.ci/run` |
 
 Target 1 is checked on every block at full size with `tready` held high, the
 blocks held in the window through a resynchronization included (Latency and
@@ -134,7 +135,7 @@ Threshold sweep of the implementation notes.
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit and top-level tests in `dv/tests.list` | 126 passed, none failed and no known issues, in the six-core `.ci/run` of this release (2,035 s) | `make test` |
+| Unit and top-level tests in `dv/tests.list` | 154 passed and the 4 known issues still fail as listed (Known issues), none failed otherwise, in the eight-core `.ci/run` of this release candidate (1,244 s) | `make test` |
 | Full-size decoder smoke case with errors (`decoder_smoke_errors_n128`) | passed in the last full `make test` before it left CI, on the earlier compile flags. Not run on this release. | `make test-full` |
 | Decoder against the C model, bit for bit, N = 32 and 128 | passes, with the review cases, idle clocks near every shift (`decoder_idle_n32`), a late crossing commit into the retiring pair (`decoder_late_n32`) and a flush with forced shifts (`decoder_flush_n32`) | `make test` (`decoder_*`) |
 | Commit arbiter against a slot-by-slot reference of Arbitration rules 1 to 5, N = 32 | passes, with early and late stale drops (also after a shift) and same-slot drops. No budget drop can occur at N = 32, so the budget is checked by `arbiter_budget` and the full-size decoder cases. | `make test` (`arbiter_n32`, `arbiter_budget`) |
@@ -146,7 +147,7 @@ Threshold sweep of the implementation notes.
 | Drain a fixed 15 clocks (RETIRE_SLOT + 2) after each completing write or forced shift, scheduler at N = 32 | proved by abc pdr | `make formal` |
 | Output stage at N = 8, beats and frames in order through backpressure, truncation and both resets | proved by k-induction (depth 5) | `make formal` |
 | No position flipped twice, commit arbiter and syndrome store at N = 16 | proved by k-induction (depth 3), and the harness runs in Verilator with random inputs | `make formal`, `make test` (`flip_order_n16`) |
-| Line, branch and cover-point coverage of the N = 32 and unit runs | 519 of 520 lines, 801 of 804 branches and all 85 planned cover points, with `c_budget_drop` excluded with its reason. A waiver whose text has moved fails the target. | `make coverage` |
+| Line, branch and cover-point coverage of the N = 32 and unit runs | 519 of 520 lines, 804 of 806 branches and all 85 planned cover points, with `c_budget_drop` excluded with its reason. A waiver whose text has moved fails the target. | `make coverage` |
 | Mutants, 30 deliberate test bugs in `mutants/ci.list` (m05, m11, m23 and m31 to m35 dropped, m36 to m38 drawn) | 29 passed on this release: 28 killed by their tests and m14 proved equivalent with eqy (`mutants/m14.eqy`). m16 is waived. | `make mutants` |
 | Synthesized output stage (N = 32) started from X in Icarus | every control output known from the first clock after reset | `make gate GATE_TOP=cfec_output_stage` |
 | Synthesized reduced top started from X in Icarus, netlist of this release before the frame's `REL_THR` travelled with its data | every control output known from the first clock after reset | `make gate` |
@@ -159,7 +160,7 @@ described in the implementation notes. `make gate` is not part of CI.
 
 The full size goes through `make synth` only. `make pnr` lays out the reduced
 build (N = 32, 20 engines) unit by unit from the same config and SDC, because
-the reduced top is 556,001 cells. The window goes as its slot, its crossbar
+the reduced top is 557,556 cells. The window goes as its slot, its crossbar
 and its two RAM wrappers, the syndrome store as its slot and its bypass, and
 every other unit whole, the commit arbiter too although it is 45,582 cells.
 Every run is described in Synthesis and Layout of the implementation notes.
@@ -167,8 +168,8 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Run | Result |
 |---|---|
 | `make elab` on the full, reduced and proof builds | no unintended latch, combinational loop, undriven or multiply driven net, in the CI run of this release |
-| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` on this release before the frame's `REL_THR` travelled with its data | 556,001 cells, +898.0 ps setup at WC and +1,720.9 ps at BC from register to register, and -11.9 ps hold at BC with ideal clocks |
-| `make synth SYN_BUILD=full SYN_TOP=cfec_top`, fifth attempt, on the same RTL | 4,033,787 cells and 93 macros in 2 h 17 min 11 s and 10.2 GB. Every register path meets the clock, +196.3 ps at WC and +1,367.6 ps at BC (the arbiter's budget scan), with ideal clocks. `rst_n` is -5,629.6 ps at WC before it is buffered, and hold is -11.9 ps at BC. |
+| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` on this release candidate | 557,556 cells in 12 min 47 s and 1.6 GB, +890.3 ps setup at WC and +1,727.7 ps at BC from register to register, and -11.9 ps hold at BC with ideal clocks |
+| `make synth SYN_BUILD=full SYN_TOP=cfec_top`, fifth attempt, on the RTL before the frame's `REL_THR` travelled with its data | 4,033,787 cells and 93 macros in 2 h 17 min 11 s and 10.2 GB. Every register path meets the clock, +196.3 ps at WC and +1,367.6 ps at BC (the arbiter's budget scan), with ideal clocks. `rst_n` is -5,629.6 ps at WC before it is buffered, and hold is -11.9 ps at BC. |
 | `make synth SYN_BUILD=full SYN_TOP=<unit>`, last run of each unit | every unit meets setup from register to register at both corners |
 | `make pnr` | 13 of 17 blocks clean: the engine bank, the aligner, the output stage, the combiner (with 250 ps), the scheduler, the deframer, the interleaver, the deskew, the registers, the store bypass, the window's crossbar, a hard-decision stripe and the window's hold buffer. The arbiter and the window slot passed global routing with positive slack and did not finish detailed routing. The tracker and the store slot were not run. |
 
@@ -184,8 +185,8 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Window and store logic outside any block | about 8,100 cells of the window and 7,146 cells of the store are their own logic, which is not a module, so `make pnr` has no block for it. |
 | Combiner hold at 75 ps | with the SDC's 75 ps minimum input delay the combiner fails in clock tree synthesis, because hold repair stops at the flow's buffer limit (649 buffers, -140.5 ps at BC) into the sample registers behind the core's clock gate. It failed at 20 ps before and is clean at 250 ps. The hold buffer was laid out with 250 ps and the output stage's value is not recorded, so their input hold paths have not been checked at 75 ps. |
 | Port budgets between units | every block is laid out with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The paths between units are timed only in the whole full-size top before placement. |
-| CI time | the requirements aim at half an hour for the six targets. The best run took 30 min 21 s on eight cores and the last landing CI 36 min 27 s, and this release's run took 56 min 5 s on six cores with layouts beside it. |
-| No whole clean CI run of the release commit | the six-core `.ci/run` of this release failed `make coverage` on a moved waiver, and only `make coverage` was repeated after the waiver was moved. |
+| CI time | the requirements aim at half an hour for the six targets. This release candidate took 36 min 10 s on eight cores with a synthesis and a layout beside it, and the best run 30 min 21 s. `make lint` runs alone first and takes about 12 minutes on one core. |
+| Known-issue cases in CI | `top_mix13_n32`, `top_mix17_n32`, `top_mix18_n32` and `deskew_threshold_n128` fail and are listed with their reasons in `dv/tests.list`, so `make test` reports them and passes. |
 | Excluded cover point | `c_budget_drop` cannot be reached at N = 32, and the full-size cases that reach it are built without coverage. It is excluded in `dv/coverage_waivers.txt` with this reason, and `make coverage` prints it. |
 | Mutants | m16 (one more clock edge for a disabled combiner) survives `combiner_n32` and is waived, because no killing test or proof of equivalence was found. m23 and m32 to m35 left the table because they did not build (their faults trip the elaboration check of the three-core gearbox) and m31 because its line is gone. m05 and m11 left it because their lines are gone. |
 | Full-size decoder smoke case outside CI | `decoder_smoke_errors_n128` needs a full-size decoder model of its own, so it runs from `make test-full`. It has not been run on this release. On four or more cores the five `decoder_*_n128` cases in CI check the same decoder bit for bit. |
