@@ -150,7 +150,7 @@ Threshold sweep of the implementation notes.
 | Line, branch and cover-point coverage of the N = 32 and unit runs | 519 of 520 lines, 804 of 806 branches and all 85 planned cover points, with `c_budget_drop` excluded with its reason. A waiver whose text has moved fails the target. | `make coverage` |
 | Mutants, 30 deliberate test bugs in `mutants/ci.list` (m05, m11, m23 and m31 to m35 dropped, m36 to m38 drawn) | 29 passed on this release: 28 killed by their tests and m14 proved equivalent with eqy (`mutants/m14.eqy`). m16 is waived. | `make mutants` |
 | Synthesized output stage (N = 32) started from X in Icarus | every control output known from the first clock after reset | `make gate GATE_TOP=cfec_output_stage` |
-| Synthesized reduced top started from X in Icarus, netlist of this release before the frame's `REL_THR` travelled with its data | every control output known from the first clock after reset | `make gate` |
+| Synthesized reduced top of this release candidate started from X in Icarus | every control output known from the first clock after reset | `make gate` |
 | The same netlist against the C model in Verilator on `qpsk_noisy_n32` | passes, 48 frames and 2,755 beats bit for bit, at most 172 clocks of latency | `make gate` |
 
 The proof times are given in Formal proofs, and the gate-level checks are
