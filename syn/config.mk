@@ -74,6 +74,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export MACRO_PLACE_HALO = 2 2
 
+# The window slot is almost all flops in gated tiles, and at 40 percent its
+# detailed routing kept thousands of M1 and M2 faults between clock nets and
+# flop pins. It is spread out to give the router room for pin access.
+ifeq ($(SYN_TOP),cfec_window_slot)
+  export CORE_UTILIZATION = 30
+  export PLACE_DENSITY = 0.45
+  export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
+  export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+endif
+
 # PINS
 # The window crossbar has about 6,500 ports on a die of 2,000 um2, twice what
 # M4 and M5 hold at two tracks apart. Pins go on M4 to M7, one track apart.
