@@ -800,6 +800,10 @@ The deskew counts time in valid clocks. These rules fix the edges:
   latest start of F written within the skew limit after it sets the time t,
   and frame F+1 is read at t plus one frame length plus ``READ_MARGIN``. The
   read side sends nothing while it synchronizes.
+- The read side counts as synchronized from the read time of frame F+1 on.
+  Until then ``STATUS.DESKEW_SYNCED`` is low, an apply loads in the next
+  clock and ``CTRL.RESYNC`` has no effect, also once the read time of F+1 is
+  fixed.
 - The lead that enters the spread is taken from the newest frame start that
   the lane wrote before the read time of R, which must be of frame R-1, R or
   R+1. It is the read time minus the valid clock of that start, less one frame
