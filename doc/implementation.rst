@@ -88,11 +88,45 @@ Two other changes were tried outside the make targets and are not used:
 CI runs
 -------
 
-``.ci/run`` runs ``make lint elab test coverage formal mutants``. The first
-row below is a ``make test`` run. The others ran ``.ci/run`` on clean clones
-with an empty home and compiler cache, except the two runs in the CI that
-landed a version and the second row, which had an empty compiler cache only.
-All ran on an 8-core machine with 24 GB.
+``.ci/run`` runs ``make lint elab test coverage formal mutants``. ``make
+lint`` runs beside ``make test``, and ``make elab`` does too where at least
+20 GB of memory is available, or after it otherwise. ``make test`` is given
+one core fewer for each target beside it and leaves 4 GB for ``make lint`` and
+8 GB for ``make elab``. Their logs are written to ``build/ci`` and printed when
+``make test`` ends.
+
+Each lint build was timed alone with ``/usr/bin/time -v``, on the 8-core
+machine beside other jobs (load average 5 to 20):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Wall time
+     - CPU time
+     - Peak memory
+   * - ``make lint-full``
+     - 2 min 48 s
+     - 152 s
+     - 2.5 GB
+   * - ``make lint-reduced``
+     - 1 min 5 s
+     - 29 s
+     - 0.6 GB
+   * - ``make lint-proof``
+     - 17 s
+     - 6 s
+     - 0.2 GB
+
+In the full build nearly all of the time is Verilator's. Run on its own, its
+``-Wall`` pass took 178 s of CPU and 2.5 GB, and slang took 2 s and 0.6 GB,
+at a load average of about 23.
+
+The first row below is a ``make test`` run. The others ran ``.ci/run`` on
+clean clones with an empty home and compiler cache, except the two runs in the
+CI that landed a version and the second row, which had an empty compiler cache
+only. All ran on an 8-core machine with 24 GB, and all ran ``make lint`` alone
+before the other targets.
 
 .. list-table::
    :header-rows: 1

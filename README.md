@@ -53,8 +53,11 @@ make lint elab test coverage formal mutants
 `.ci/run` installs what the tests use (missing system packages such as ccache,
 and Python packages into `build/venv`), sets an empty home folder under
 `build/` and runs these six targets. Every target runs even when an earlier one
-fails, and the run fails if any of them did. Where at least 16 GB of memory is
-available, `make elab` runs beside `make test`.
+fails, and the run fails if any of them did. `make lint` runs beside `make
+test`, and so does `make elab` where at least 20 GB of memory is available.
+`make test` is then given one core fewer for each of them and leaves them
+their memory. Their output goes to `build/ci/lint.log` and `build/ci/elab.log`,
+which are printed once `make test` has finished.
 
 `make test` runs the cases of `dv/tests.list` in parallel by the cores and
 memory each build needs, and also measures the targets below. `TEST_JOBS`,
@@ -121,7 +124,7 @@ the product's figures.
 | Commit budget P, smallest power of two within 0.05 dB of unlimited | rule of Threshold sweep in the test plan | met by P = 8, the RTL's value. P = 8 is 0.042 dB above unlimited with reliability marks and 0.043 dB without, each with a standard error of 0.002 dB (four and six seed sets of 12,000 blocks a point). | `make sweep` with the budget run's arguments (Threshold sweep in the test plan) |
 | Full-size clock, 2.5 ns | no negative setup or hold slack at WC and BC | not met. The whole full-size top meets the clock on every register path after synthesis, +196.3 ps at WC and +1,367.6 ps at BC with ideal clocks, on the RTL of this release before the frame's `REL_THR` travelled with its data. The unbuffered `rst_n` net (-5,629.6 ps at WC) and hold at BC (-11.9 ps) wait for placement and the clock tree, and the full size is not laid out. | `make synth SYN_BUILD=full SYN_TOP=cfec_top` |
 | Layout sign-off of the reduced build | every block routed, no router DRC violation, no negative setup or hold slack at WC and BC | not met, 13 of 17 blocks clean, the combiner only with the earlier 250 ps minimum input delay | `make pnr` |
-| CI time, six targets | half an hour | not met. This release candidate took 36 min 10 s on eight cores with a synthesis and a layout beside it, and the best run, on the version with the apply cases, 30 min 21 s. `make lint` alone takes its first 12 minutes or so on one core. | `.ci/run` |
+| CI time, six targets | half an hour | not met. This release candidate took 36 min 10 s on eight cores with a synthesis and a layout beside it, and the best run, on the version with the apply cases, 30 min 21 s. In these runs `make lint` ran alone first. It now runs beside `make test`, and no whole run has been timed with that change. | `.ci/run` |
 
 Target 1 is checked on every block at full size with `tready` held high, the
 blocks held in the window through a resynchronization included (Latency and
@@ -185,7 +188,7 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Window and store logic outside any block | about 8,100 cells of the window and 7,146 cells of the store are their own logic, which is not a module, so `make pnr` has no block for it. |
 | Combiner hold at 75 ps | with the SDC's 75 ps minimum input delay the combiner fails in clock tree synthesis, because hold repair stops at the flow's buffer limit (649 buffers, -140.5 ps at BC) into the sample registers behind the core's clock gate. It failed at 20 ps before and is clean at 250 ps. The hold buffer was laid out with 250 ps and the output stage's value is not recorded, so their input hold paths have not been checked at 75 ps. |
 | Port budgets between units | every block is laid out with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The paths between units are timed only in the whole full-size top before placement. |
-| CI time | the requirements aim at half an hour for the six targets. This release candidate took 36 min 10 s on eight cores with a synthesis and a layout beside it, and the best run 30 min 21 s. `make lint` runs alone first and takes about 12 minutes on one core. |
+| CI time | the requirements aim at half an hour for the six targets. This release candidate took 36 min 10 s on eight cores with a synthesis and a layout beside it, and the best run 30 min 21 s. `make lint` now runs beside `make test`, and no whole run has been timed with that change. |
 | Known-issue cases in CI | `top_mix13_n32`, `top_mix17_n32`, `top_mix18_n32` and `deskew_threshold_n128` fail and are listed with their reasons in `dv/tests.list`, so `make test` reports them and passes. |
 | Excluded cover point | `c_budget_drop` cannot be reached at N = 32, and the full-size cases that reach it are built without coverage. It is excluded in `dv/coverage_waivers.txt` with this reason, and `make coverage` prints it. |
 | Mutants | m16 (one more clock edge for a disabled combiner) survives `combiner_n32` and is waived, because no killing test or proof of equivalence was found. m23 and m32 to m35 left the table because they did not build (their faults trip the elaboration check of the three-core gearbox) and m31 because its line is gone. m05 and m11 left it because their lines are gone. |
