@@ -1,9 +1,7 @@
-source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
-
 # NAMED PATHS
 # Each entry is a label and the report_checks arguments that select the path.
-# Names follow the flattened instance paths of the synthesized top. Paths that
+# Names follow the instance paths of the synthesized top, where a slash
+# separates the modules that synthesis kept. Paths that
 # the resets would hide start at named registers of the arbiter, because the
 # resets are unbuffered until placement.
 proc cells_named {pattern} {
@@ -27,7 +25,7 @@ set slot_flip_registers [concat [cells_named {u_decoder.u_arbiter/flips.*_flip_*
   [cells_named {u_decoder.u_arbiter/commit.own_tile*}]]
 set paths [list \
   "commit to store zero flags" \
-    [list -from $commit_registers -to [cells_named {u_decoder.u_store*zero*}]] \
+    [list -from $commit_registers -to [cells_named {u_decoder.u_store/g_store*/zero*}]] \
   "bank clock gate enables" \
     [list -to [gate_enables {u_decoder.g_bank*u_bank/u_clock_gate.u_cell}]] \
   "scheduler gating state" \

@@ -1,10 +1,10 @@
-source $::env(SCRIPTS_DIR)/load.tcl
-
 # STAGE
 # TIMING_STAGE is synth (ideal clock, no wires) or final (propagated clock and
-# the extracted parasitics of the routed block).
+# the extracted parasitics of the routed block). At synth the netlist has been
+# read by syn/time_synth.tcl in OpenSTA.
 set stage [expr {[info exists ::env(TIMING_STAGE)] ? $::env(TIMING_STAGE) : "synth"}]
 if {$stage eq "final"} {
+  source $::env(SCRIPTS_DIR)/load.tcl
   load_design 6_final.odb 6_final.sdc
   set_propagated_clock [all_clocks]
   set spef $::env(RESULTS_DIR)/6_final.spef
@@ -30,7 +30,6 @@ if {$stage eq "final"} {
     }
   }
 } else {
-  load_design 1_synth.odb 1_synth.sdc
   set prefix syn
 }
 

@@ -8,7 +8,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 work=$root/build/syn/${build}_${top}
 
-for tool in yosys openroad make; do
+for tool in yosys sta make; do
   command -v "$tool" >/dev/null || { echo "error: $tool not found on PATH" >&2; exit 1; }
 done
 test -x /usr/bin/time || { echo "error: /usr/bin/time not found" >&2; exit 1; }
@@ -28,28 +28,42 @@ variant=asap7/${build}_${top}/base
 grep -q "[0-9]" results/$variant/clock_period.txt \
   || { echo "error: the flow found no clock period in the SDC" >&2; exit 1; }
 
-# TIMING
-status=0
-"${flow[@]}" run RUN_SCRIPT="$root/syn/report_timing.tcl" RUN_LOG_NAME_STEM=1_3_timing \
-  2>&1 | tee timing.log || status=$?
-if [ "$status" -ne 0 ]; then
-  echo "error: the timing step exited with status $status" >&2
-  exit 1
-fi
+# TIMING AND NAMED PATHS
+# OpenSTA reads the Liberty files, the netlist and the SDC without an OpenROAD
+# database and reports both. Each corner has a run of its own to keep the peak
+# memory of the full-size top down. The settings come from the flow.
+rm -f reports/$variant/syn_*
+settings=$("${flow[@]}" print-RESULTS_DIR print-REPORTS_DIR print-NUM_CORES print-CORNERS \
+  print-WC_LIB_FILES print-BC_LIB_FILES)
+while IFS= read -r line; do
+  export "${line%%: *}=${line#*: }"
+done <<<"$settings"
+export DESIGN_NAME=$top
+corners=($CORNERS)
 
-# NAMED PATHS
-"${flow[@]}" run RUN_SCRIPT="$root/syn/report_paths.tcl" RUN_LOG_NAME_STEM=1_4_paths \
-  2>&1 | tee paths.log || status=$?
-if [ "$status" -ne 0 ]; then
-  echo "error: the path report exited with status $status" >&2
-  exit 1
-fi
+for corner in "${corners[@]}"; do
+  status=0
+  CORNERS=$corner /usr/bin/time -v -o timing_time_$corner.txt \
+    sta -exit -no_init -no_splash -threads "$NUM_CORES" "$root/syn/time_synth.tcl" \
+    2>&1 | tee timing_$corner.log || status=$?
+  if [ "$status" -ne 0 ]; then
+    echo "error: the timing step at $corner exited with status $status" >&2
+    exit 1
+  fi
+  for report in timing_summary paths_summary; do
+    mv reports/$variant/syn_$report.txt reports/$variant/syn_${report}_$corner.txt
+  done
+done
 
 # SUMMARY
 stat=reports/$variant/synth_stat.txt
-timing=reports/$variant/syn_timing_summary.txt
-paths=reports/$variant/syn_paths_summary.txt
-for report in "$stat" "$timing" "$paths" reports/$variant/syn_timing_WC.rpt reports/$variant/syn_timing_BC.rpt; do
+timing=()
+paths=()
+for corner in "${corners[@]}"; do
+  timing+=(reports/$variant/syn_timing_summary_$corner.txt)
+  paths+=(reports/$variant/syn_paths_summary_$corner.txt)
+done
+for report in "$stat" "${timing[@]}" "${paths[@]}" reports/$variant/syn_timing_WC.rpt reports/$variant/syn_timing_BC.rpt; do
   test -s "$report" || { echo "error: $report is missing" >&2; exit 1; }
 done
 
@@ -75,10 +89,10 @@ done
     END { if (!found) print "  none" }'
   echo
   echo "Timing after synthesis, no placement, ideal clock"
-  sed 's/^/  /' "$timing"
+  cat "${timing[@]}" | sed 's/^/  /'
   echo
   echo "Named paths, from registers unless a port is named"
-  sed 's/^/  /' "$paths"
+  cat "${paths[@]}" | sed 's/^/  /'
 } >summary.txt
 
 cat summary.txt
