@@ -340,7 +340,9 @@ aligner cell per offset), and wide selects are trees.
 on ASAP7 through synthesis and times the netlist at the WC and BC corners with
 one config and one SDC (2.5 ns, minimum and maximum delays on every port, no
 exceptions). Slacks are after synthesis, with ideal clocks and no wire load,
-and the run also reports the named paths below.
+and the run also reports the named paths below. Both reports come from
+OpenSTA, which reads the Liberty files, the netlist and the SDC without an
+OpenROAD database, in one run per corner.
 
 yosys-slang elaborates every instance as a module of its own when the
 hierarchy is kept, so the flow used to map each store, window slot and engine
@@ -717,6 +719,20 @@ log showed a pass that the unit runs did not also run. The aligners, combiners
 and engine banks now take their slices as ports, a change that came after the
 third attempt started and was first used by the fourth.
 
+In these attempts the timing step loaded the OpenROAD database of the whole
+top and searched every path at both corners, and the named paths step did the
+same again in a process of its own. Each
+named path that starts at a set of registers then adds a filtered search over
+their fan-out, the largest being the commit registers into the store. On the
+reduced top the first load and search took 2.4 GB of the named paths step's
+2.7 GB peak, and the commit path another 0.2 GB. The two steps are now one
+OpenSTA run per corner. On the same reduced netlist, at a load average of
+about 25, each run took about a minute and 2.0 GB and gave the same figures
+at WC. At BC the worst register path is 0.1 ps smaller and the store read
+selects 1.1 ps. A run of both corners warns that some arcs of the FF cells are
+missing from the SS cells, while a BC run links to the FF cells alone, which
+we take to be the cause. The full-size top has not been run with these steps.
+
 Commit arbiter at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -847,7 +863,7 @@ crossbar and the arbiter's budget scan have no row of their own.
 Named paths
 ~~~~~~~~~~~
 
-``syn/report_paths.tcl`` runs as the last step of ``make synth``. The table
+``syn/report_paths.tcl`` runs in the last step of ``make synth``. The table
 gives the worst path into each set of endpoints in the reduced top of this
 release (``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``). The paths into
 the clock-gate enables and the scheduler's gating state are timed from any
