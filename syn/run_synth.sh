@@ -16,6 +16,7 @@ test -f "$flow_home/Makefile" || { echo "error: no flow in FLOW_HOME=$flow_home"
 
 mkdir -p "$work"
 cd "$work"
+rm -f summary.txt
 flow=(make --no-print-directory -f "$flow_home/Makefile" FLOW_HOME="$flow_home"
   DESIGN_CONFIG="$root/syn/config.mk" SYN_BUILD="$build" SYN_TOP="$top")
 variant=asap7/${build}_${top}/base
