@@ -88,11 +88,45 @@ Two other changes were tried outside the make targets and are not used:
 CI runs
 -------
 
-``.ci/run`` runs ``make lint elab test coverage formal mutants``. The first
-row below is a ``make test`` run. The others ran ``.ci/run`` on clean clones
-with an empty home and compiler cache, except the two runs in the CI that
-landed a version and the second row, which had an empty compiler cache only.
-All ran on an 8-core machine with 24 GB.
+``.ci/run`` runs ``make lint elab test coverage formal mutants``. ``make
+lint`` runs beside ``make test``, and ``make elab`` does too where at least
+20 GB of memory is available, or after it otherwise. ``make test`` is given
+one core fewer for each target beside it and leaves 4 GB for ``make lint`` and
+8 GB for ``make elab``. Their logs are written to ``build/ci`` and printed when
+``make test`` ends.
+
+Each lint build was timed alone with ``/usr/bin/time -v``, on the 8-core
+machine beside other jobs (load average 5 to 20):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Wall time
+     - CPU time
+     - Peak memory
+   * - ``make lint-full``
+     - 2 min 48 s
+     - 152 s
+     - 2.5 GB
+   * - ``make lint-reduced``
+     - 1 min 5 s
+     - 29 s
+     - 0.6 GB
+   * - ``make lint-proof``
+     - 17 s
+     - 6 s
+     - 0.2 GB
+
+In the full build nearly all of the time is Verilator's. Run on its own, its
+``-Wall`` pass took 178 s of CPU and 2.5 GB, and slang took 2 s and 0.6 GB,
+at a load average of about 23.
+
+The first row below is a ``make test`` run. The others ran ``.ci/run`` on
+clean clones with an empty home and compiler cache, except the two runs in the
+CI that landed a version and the second row, which had an empty compiler cache
+only. All ran on an 8-core machine with 24 GB, and all ran ``make lint`` alone
+before the other targets.
 
 .. list-table::
    :header-rows: 1
@@ -306,7 +340,9 @@ aligner cell per offset), and wide selects are trees.
 on ASAP7 through synthesis and times the netlist at the WC and BC corners with
 one config and one SDC (2.5 ns, minimum and maximum delays on every port, no
 exceptions). Slacks are after synthesis, with ideal clocks and no wire load,
-and the run also reports the named paths below.
+and the run also reports the named paths below. Both reports come from
+OpenSTA, which reads the Liberty files, the netlist and the SDC without an
+OpenROAD database, in one run per corner.
 
 yosys-slang elaborates every instance as a module of its own when the
 hierarchy is kept, so the flow used to map each store, window slot and engine
@@ -683,6 +719,20 @@ log showed a pass that the unit runs did not also run. The aligners, combiners
 and engine banks now take their slices as ports, a change that came after the
 third attempt started and was first used by the fourth.
 
+In these attempts the timing step loaded the OpenROAD database of the whole
+top and searched every path at both corners, and the named paths step did the
+same again in a process of its own. Each
+named path that starts at a set of registers then adds a filtered search over
+their fan-out, the largest being the commit registers into the store. On the
+reduced top the first load and search took 2.4 GB of the named paths step's
+2.7 GB peak, and the commit path another 0.2 GB. The two steps are now one
+OpenSTA run per corner. On the same reduced netlist, at a load average of
+about 25, each run took about a minute and 2.0 GB and gave the same figures
+at WC. At BC the worst register path is 0.1 ps smaller and the store read
+selects 1.1 ps. A run of both corners warns that some arcs of the FF cells are
+missing from the SS cells, while a BC run links to the FF cells alone, which
+we take to be the cause. The full-size top has not been run with these steps.
+
 Commit arbiter at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -813,7 +863,7 @@ crossbar and the arbiter's budget scan have no row of their own.
 Named paths
 ~~~~~~~~~~~
 
-``syn/report_paths.tcl`` runs as the last step of ``make synth``. The table
+``syn/report_paths.tcl`` runs in the last step of ``make synth``. The table
 gives the worst path into each set of endpoints in the reduced top of this
 release (``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``). The paths into
 the clock-gate enables and the scheduler's gating state are timed from any
