@@ -468,24 +468,32 @@ module cfec_top_apb_traffic
   endtask
 
   // COUNTERS WHILE THEY CHANGE
-  // One snapshot, then every counter it holds. The decoder counters must lie
-  // between the model's totals two blocks before BLOCKS_DECODED and one block
-  // after it. The design counts a block a few clocks before the corrections of
-  // the rows before it, and no latency between the two is specified. The
-  // tracker counters must equal the reference at some clock shortly before the
-  // snapshot.
+  // One snapshot, then every counter it holds. A block's corrections enter the
+  // counters in the clock that counts the block, so the decoder counters of a
+  // snapshot must equal the model's sums over exactly the blocks that its
+  // BLOCKS_DECODED counts since the last clear. The tracker counters must equal
+  // the reference at some clock shortly before the snapshot.
   longint last_counts[COUNTERS];
   bit     have_counts;
 
-  function automatic void check_between(string name, longint value, longint blocks, int which);
-    longint low;
-    longint high;
-    low  = cfec_dpi_counter(blocks > 1 ? blocks - 2 : 0, which);
-    high = cfec_dpi_counter(blocks + 1, which);
-    if (high < 0) high = cfec_dpi_counter(blocks, which);
-    if (value < low || value > high) begin
-      fail($sformatf("%s is %0d with BLOCKS_DECODED %0d, the model gives %0d to %0d", name, value,
-                     blocks, low, high));
+  function automatic longint model_sum(longint first_block, longint blocks, int which);
+    return cfec_dpi_counter(blocks, which) - cfec_dpi_counter(first_block, which);
+  endfunction
+
+  // Counts since the last clear against the model's blocks cleared_blocks + 1
+  // to cleared_blocks + period_blocks
+  function automatic void check_exact(string name, longint value, longint cleared_blocks,
+                                      longint period_blocks, int which);
+    longint blocks;
+    longint expected;
+    blocks   = cleared_blocks + period_blocks;
+    expected = model_sum(cleared_blocks, blocks, which);
+    if (value != expected) begin
+      fail($sformatf({"%s is %0d with BLOCKS_DECODED %0d since the last clear, the model ",
+                      "gives %0d (%0d and %0d one and two blocks back)"}, name, value,
+                     period_blocks, expected,
+                     period_blocks > 0 ? model_sum(cleared_blocks, blocks - 1, which) : 0,
+                     period_blocks > 1 ? model_sum(cleared_blocks, blocks - 2, which) : 0));
     end
   endfunction
 
@@ -503,6 +511,7 @@ module cfec_top_apb_traffic
     longint frames_at_snapshot;
     longint value;
     longint blocks;
+    longint cleared_blocks;  // blocks counted before the last clear
     longint counts[COUNTERS];
     bit clearing;
 
@@ -518,24 +527,28 @@ module cfec_top_apb_traffic
     end
     read_counter(ADDR_FRAMES_OUT, counts[COUNTERS-1]);
     if (interrupted) return;
-    for (int k = 0; k < COUNTERS; k++) counts[k] += counter_base[k];
-    if (clearing) begin
-      counter_base = counts;
-      clears++;
-    end
-    blocks = counts[0];
 
     // Decoder counters against the model
+    cleared_blocks = counter_base[0];
+    blocks = cleared_blocks + counts[0];
     if (!counters_checked) begin
     end else if (cfec_dpi_counter(blocks, 0) < 0 || blocks == 0) begin
       skipped_counter_checks++;
     end else begin
       compared["decoder counters"]++;
-      check_between("BLOCKS_UNCORRECTABLE", counts[1], blocks, 8);
+      check_exact("BLOCKS_UNCORRECTABLE", counts[1], cleared_blocks, counts[0], 8);
       for (int l = 0; l < CORES; l++) begin
-        check_between($sformatf("CORR_ONES[%0d]", l), counts[2+l], blocks, l);
-        check_between($sformatf("CORR_ZEROS[%0d]", l), counts[2+CORES+l], blocks, 4 + l);
+        check_exact($sformatf("CORR_ONES[%0d]", l), counts[2+l], cleared_blocks, counts[0], l);
+        check_exact($sformatf("CORR_ZEROS[%0d]", l), counts[2+CORES+l], cleared_blocks,
+                    counts[0], 4 + l);
       end
+    end
+
+    // Totals across the clears
+    for (int k = 0; k < COUNTERS; k++) counts[k] += counter_base[k];
+    if (clearing) begin
+      counter_base = counts;
+      clears++;
     end
     if (counts[COUNTERS-1] > frames_at_snapshot + 1 || counts[COUNTERS-1] + 2 < frames_at_snapshot) begin
       fail($sformatf("FRAMES_OUT is %0d at a snapshot after the sink took %0d frames",
@@ -578,8 +591,8 @@ module cfec_top_apb_traffic
 
   // COUNTER PROBE
   // +apb_probe replaces the rounds by snapshots of the decoder counters one
-  // after another and prints every one that falls outside the model's totals
-  // one block either side of BLOCKS_DECODED, with the totals two blocks back.
+  // after another, and every counter that differs from the model's total at
+  // BLOCKS_DECODED fails with the totals one and two blocks either side.
   bit probe;
 
   task automatic probe_counters();
@@ -592,16 +605,17 @@ module cfec_top_apb_traffic
       read_counter(ADDR_CORR_ONES + 12'(8 * l), counts[2+l]);
       read_counter(ADDR_CORR_ZEROS + 12'(8 * l), counts[2+CORES+l]);
     end
-    if (interrupted || cfec_dpi_counter(counts[0] + 1, 0) < 0 || counts[0] < 2) return;
+    if (interrupted || cfec_dpi_counter(counts[0] + 2, 0) < 0 || counts[0] < 2) return;
     compared["probes"]++;
     for (int k = 0; k < 2 * CORES; k++) begin
       longint value;
       value = counts[2+k];
-      if (value < cfec_dpi_counter(counts[0] - 1, k) || value > cfec_dpi_counter(counts[0] + 1, k)) begin
-        $display("%t apb probe: snapshot at clock %0d, BLOCKS_DECODED %0d, counter %0d is %0d, model %0d %0d %0d %0d",
-                 $time, snapshot_clock, counts[0], k, value, cfec_dpi_counter(counts[0] - 2, k),
-                 cfec_dpi_counter(counts[0] - 1, k), cfec_dpi_counter(counts[0], k),
-                 cfec_dpi_counter(counts[0] + 1, k));
+      if (value != cfec_dpi_counter(counts[0], k)) begin
+        fail($sformatf({"probe: snapshot at clock %0d, BLOCKS_DECODED %0d, counter %0d is %0d, ",
+                        "model %0d %0d %0d %0d %0d"}, snapshot_clock, counts[0], k, value,
+                       cfec_dpi_counter(counts[0] - 2, k), cfec_dpi_counter(counts[0] - 1, k),
+                       cfec_dpi_counter(counts[0], k), cfec_dpi_counter(counts[0] + 1, k),
+                       cfec_dpi_counter(counts[0] + 2, k)));
         compared["probes outside"]++;
       end
     end
