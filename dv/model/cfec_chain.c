@@ -92,6 +92,7 @@ static void restart(cfec_chain_t *chain) {
   chain->front_config = chain->config;
   chain->front_pending = 0;
   chain->read_state = CFEC_READ_SEARCH;
+  chain->first_read_entry = -1;
   chain->epoch++;
   chain->search_from = 0;
   chain->discontinuity_pending = 1;
@@ -285,8 +286,17 @@ static void reset_front(cfec_chain_t *chain) {
   chain->reset_front_pending = 0;
 }
 
+/* The read side counts as synchronized from the read time of the first frame
+   after the synchronization on, not from the decision that fixes it. The
+   design takes that read CFEC_FRONT_DEPTH clocks after its word entered. */
+int cfec_chain_synced(const cfec_chain_t *chain, long clock) {
+  return chain->read_state == CFEC_READ_SYNCED && chain->first_read_entry >= 0 &&
+         clock >= chain->first_read_entry + CFEC_FRONT_DEPTH;
+}
+
+/* The request is taken in the clock after the write */
 void cfec_chain_resync(cfec_chain_t *chain) {
-  if (chain->read_state == CFEC_READ_SYNCED) chain->resync_request = 1;
+  if (cfec_chain_synced(chain, chain->clock - 1)) chain->resync_request = 1;
 }
 
 /* READ SIDE */
@@ -389,6 +399,7 @@ static void start_search(cfec_chain_t *chain) {
   chain->resync_clock = chain->valid_clock;
   chain->flush_after = chain->read_total;
   chain->read_state = CFEC_READ_SEARCH;
+  chain->first_read_entry = -1;
   chain->epoch++;
   chain->search_from = chain->valid_clock;
   chain->discontinuity_pending = 1;
@@ -413,6 +424,8 @@ static void frame_boundary(cfec_chain_t *chain) {
   cfec_read_frame_t read;
   int record[CFEC_CORES];
   long lowest_lead;
+
+  if (chain->first_read_entry < 0) chain->first_read_entry = chain->clock;
 
   /* Rules over the frame just read */
   if (previous && previous->epoch == chain->epoch) {
@@ -606,7 +619,7 @@ void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t
   if (chain->front_pending && chain->clock >= chain->front_switch) switch_front(chain);
 
   /* Apply in the next clock while the read side is not synchronized */
-  if (chain->apply_pending && chain->read_state != CFEC_READ_SYNCED) {
+  if (chain->apply_pending && !cfec_chain_synced(chain, chain->clock - 1)) {
     if (load_dropped(chain, chain->clock)) chain->apply_pending = 0;
     else apply_config(chain, 0);
   }

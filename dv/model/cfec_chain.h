@@ -69,6 +69,7 @@ typedef struct cfec_chain {
   long sync_first;              /* valid clock of the first start of F */
   long sync_latest;             /* latest start of F within the skew limit */
   long read_time;               /* read time of next_frame */
+  long first_read_entry;        /* clock that took the first read of the sync, -1 before it */
   int next_frame;
   int discontinuity_pending;
   int lost_run;
@@ -114,6 +115,9 @@ void cfec_chain_interface_reset(cfec_chain_t *chain, long first_clock);
 
 /* CTRL.RESYNC */
 void cfec_chain_resync(cfec_chain_t *chain);
+
+/* Read side synchronized as the design sees it in a clock */
+int cfec_chain_synced(const cfec_chain_t *chain, long clock);
 
 /* Skew limit in valid clocks and the clamped read margin of a configuration */
 int cfec_skew_limit(const cfec_config_t *config);

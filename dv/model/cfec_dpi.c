@@ -179,7 +179,7 @@ int cfec_dpi_status(int *mask) {
   int status = 0;
   int defined = 0x0FF2;
   int enable = dpi_chain.config.core_enable;
-  status |= (dpi_chain.read_state == CFEC_READ_SYNCED) << 1;
+  status |= cfec_chain_synced(&dpi_chain, dpi_chain.clock - 1) << 1;
   for (int p = 0; p < CFEC_CORES; p++) {
     const cfec_aligner_t *aligner = &dpi_chain.aligner[p];
     if (aligner->state == CFEC_LOCK) status |= 1 << (4 + p);
@@ -192,6 +192,9 @@ int cfec_dpi_status(int *mask) {
   *mask = defined;
   return status;
 }
+
+/* STATUS.APPLY_PENDING as the model sees it now */
+int cfec_dpi_apply_pending(void) { return dpi_chain.apply_pending; }
 
 /* IRQ_RAW sources that the model expects pending since the start */
 int cfec_dpi_irq(void) {

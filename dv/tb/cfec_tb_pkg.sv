@@ -38,6 +38,7 @@ package cfec_tb_pkg;
   import "DPI-C" function longint cfec_dpi_next_boundary();
   import "DPI-C" function int cfec_dpi_next_frame();
   import "DPI-C" function int cfec_dpi_status(output int mask);
+  import "DPI-C" function int cfec_dpi_apply_pending();
   import "DPI-C" function int cfec_dpi_irq();
   import "DPI-C" function int cfec_dpi_last_discontinuity();
   import "DPI-C" function longint cfec_dpi_event(input int which);

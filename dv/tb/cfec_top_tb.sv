@@ -486,9 +486,13 @@ module cfec_top_tb;
     apb_write(ADDR_CTRL, CTRL_APPLY);
     model_apply(mode);
     apply_frames.push_back(frame);
+    // An apply written before the first read of a synchronization has loaded
+    // by the time of this read
     apb_read(ADDR_STATUS, status);
-    if ((status & STATUS_APPLY_PENDING) == 0)
-      fail("STATUS.APPLY_PENDING is low right after CTRL.APPLY");
+    if ((status & STATUS_APPLY_PENDING) != 32'(cfec_dpi_apply_pending())) begin
+      fail($sformatf("STATUS.APPLY_PENDING is %0d right after CTRL.APPLY, the model has %0d",
+                     status & STATUS_APPLY_PENDING, cfec_dpi_apply_pending()));
+    end
     $display("%t apply of CFG_MODE %h before frame %0d", $time, mode, frame);
     done++;
   endtask
