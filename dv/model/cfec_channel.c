@@ -72,6 +72,7 @@ void cfec_case_defaults(cfec_case_t *spec) {
   spec->apply_frame = -1;
   spec->return_apply_frame = -1;
   spec->resync_frame = -1;
+  spec->expect_resyncs_max = -1;
   spec->tready_low_clock = -1;
   spec->datapath_reset_clock = -1;
   spec->interface_reset_clock = -1;
@@ -257,6 +258,7 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     else if (!strcmp(key, "target3")) spec->target3 = number;
     else if (!strcmp(key, "expect_flagged")) spec->expect_flagged = number;
     else if (!strcmp(key, "expect_resyncs")) spec->expect_resyncs = number;
+    else if (!strcmp(key, "expect_resyncs_max")) spec->expect_resyncs_max = number;
     else if (!strcmp(key, "mix")) mix = number;
     else if (!strcmp(key, "core_en")) config->core_enable = number;
     else if (!strcmp(key, "gate_en")) config->gate_enable = number;

@@ -85,6 +85,7 @@ typedef struct cfec_case {
   int target3;                 /* measure and check the activity target */
   int expect_flagged;
   int expect_resyncs;
+  int expect_resyncs_max;      /* -1 for no bound */
   cfec_config_t config;
 } cfec_case_t;
 

@@ -54,6 +54,7 @@ long long cfec_dpi_case(const char *key) {
   if (!strcmp(key, "target3")) return dpi_case.target3;
   if (!strcmp(key, "expect_flagged")) return dpi_case.expect_flagged;
   if (!strcmp(key, "expect_resyncs")) return dpi_case.expect_resyncs;
+  if (!strcmp(key, "expect_resyncs_max")) return dpi_case.expect_resyncs_max;
   if (!strcmp(key, "cfg_mode")) {
     return config->modulation | (config->core_enable << 4) | (config->gate_enable << 8);
   }

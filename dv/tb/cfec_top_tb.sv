@@ -912,6 +912,11 @@ module cfec_top_tb;
            )
            ));
     end
+    if (cfec_dpi_case("expect_resyncs_max") >= 0 &&
+        cfec_dpi_event(0) > cfec_dpi_case("expect_resyncs_max")) begin
+      fail($sformatf("the case allows at most %0d resynchronizations, the model made %0d",
+                     cfec_dpi_case("expect_resyncs_max"), cfec_dpi_event(0)));
+    end
     $display("frames %0d, beats %0d (%0d flagged), truncations %0d, reset closures %0d",
              scoreboard.frames_done, scoreboard.checked_beats, scoreboard.flagged_beats,
              scoreboard.truncations, scoreboard.reset_closures);
