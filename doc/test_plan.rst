@@ -533,7 +533,8 @@ counters at the end.
        factor swings, idle clocks, backpressure and stall patterns
      - ``top_mix1_n32``, ``top_mix2_n32``, ``top_mix3_n32``, ``top_mix6_n32``,
        ``top_mix7_n32``, ``top_mix8_n32``, ``top_mix9_n32``, ``top_mix13_n32``,
-       ``top_mix17_n32``, ``top_mix18_n32``
+       ``top_mix17_n32``, ``top_mix18_n32``, ``top_mix35_n32`` to
+       ``top_mix46_apb_n32``
      -
    * - ``presetn`` with every CFG field away from its reset value, and
        ``presetn`` and ``rst_n`` a few clocks apart in either order
@@ -549,6 +550,12 @@ counters at the end.
        modulation and core count, and ``CTRL.RESYNC`` at an apply's boundary
      - ``top_qpsk_resync_backpressure_n32``, ``top_qam16_mode_backpressure_n32``,
        ``top_qpsk_overload_change_n32``, ``top_qpsk_resync_at_apply_n32``
+     -
+   * - an apply and ``CTRL.RESYNC`` after the decision that fixes the first
+       read time of a synchronization and before that read, after ``rst_n``
+       and after a resynchronization
+     - ``top_qpsk_apply_first_read_n32``, ``top_qpsk_resync_first_read_n32``,
+       ``top_qpsk_resync_first_read_skew_n32``
      -
    * - counts of zero, ``READ_MARGIN`` of 0 and above 48
      - ``top_qpsk_zero_counts_n32``, ``top_qpsk_margin_clamp_n32``
@@ -631,6 +638,17 @@ reaches:
 - ``top_qpsk_apb_both_resets_n32`` lowers both resets in the same clock while
   the sink stalls.
 - ``top_qpsk_apb_snapshot_clear_n32`` clears the counters under traffic.
+- ``top_mix35_n32`` to ``top_mix46_apb_n32`` are twelve more draws, and
+  mixes 37, 40, 43 and 46 run with the APB traffic below.
+- ``top_qpsk_apply_first_read_n32`` writes an apply, and
+  ``top_qpsk_resync_first_read_n32`` and
+  ``top_qpsk_resync_first_read_skew_n32`` write ``CTRL.RESYNC``, after the
+  read side has fixed the read time of its first frame and before it reads
+  that frame. The read side is not synchronized until that read, so the apply
+  loads in the next clock and the resynchronization request is dropped. The
+  first resync case does this after ``rst_n`` and the second after the
+  late-lane rule has resynchronized, and both fail if the model counts more
+  resynchronizations than the case allows (``expect_resyncs_max``).
 
 The top testbench binds ``cfec_top_apb_traffic`` in every build, and it stays
 idle unless a case gives ``+apb_from``, apart from checking that ``irq`` stays
@@ -638,9 +656,9 @@ low while ``IRQ_EN`` is zero. Between the clocks ``+apb_from`` and ``+apb_to`` i
 runs rounds of APB transfers while the stream flows, and it leaves the bus to
 the testbench after each reset and in the frames of its own applies. It checks:
 
-- one snapshot of the counters, with the decoder counters between the model's
-  totals two blocks before ``BLOCKS_DECODED`` and one block after it, and
-  ``FRAMES_OUT`` within a frame of the sink's count;
+- one snapshot of the counters, with every decoder counter equal to the
+  model's sum over exactly the blocks that ``BLOCKS_DECODED`` counts since
+  the last clear, and ``FRAMES_OUT`` within a frame of the sink's count;
 - ``BER_MARGIN``, ``BER_SAMPLES`` and ``NOISE_VAR`` against a reference that
   it computes from the sample ports by the rules of the channel-quality
   tracker, equal to its value at some clock up to 64 clocks before the read;
@@ -659,14 +677,14 @@ With ``+apb_snapshot_clear`` every other snapshot also clears the counters, and
 the values taken before each clear are added back, so the sums must still
 follow the model and the reference.
 
-The decoder counters get two blocks of slack below because the design shows a
-block in ``BLOCKS_DECODED`` a few clocks before the corrections of the rows
-ahead of it. About one
-snapshot in 50 sees ``BLOCKS_DECODED`` at B with a ``CORR`` counter still at
-the model's total after B-2 blocks. The interface specification gives no
-latency between the two, so the slack stays until it does. ``+apb_probe``
-takes snapshots one after another and prints each one outside the bounds of
-one block either side.
+The snapshot takes every counter in one clock, so a block's corrections and
+its uncorrectable count must be in the same snapshot as the block itself. The
+check has no slack, and a mismatch prints the model's sums one and two blocks
+back. The current design counts a block a few clocks before the corrections
+of its last rows, so the APB cases whose snapshots fall in that gap fail and
+stay known issues until that is fixed. ``+apb_probe`` takes snapshots one
+after another and fails on every decoder counter that differs from the
+model's total at ``BLOCKS_DECODED``.
 
 With ``+apb_apply_frame`` it applies new values of every CFG register before
 that frame, placed as the testbench places its own applies, and tells the
