@@ -486,9 +486,13 @@ module cfec_top_tb;
     apb_write(ADDR_CTRL, CTRL_APPLY);
     model_apply(mode);
     apply_frames.push_back(frame);
+    // An apply written before the first read of a synchronization has loaded
+    // by the time of this read
     apb_read(ADDR_STATUS, status);
-    if ((status & STATUS_APPLY_PENDING) == 0)
-      fail("STATUS.APPLY_PENDING is low right after CTRL.APPLY");
+    if ((status & STATUS_APPLY_PENDING) != 32'(cfec_dpi_apply_pending())) begin
+      fail($sformatf("STATUS.APPLY_PENDING is %0d right after CTRL.APPLY, the model has %0d",
+                     status & STATUS_APPLY_PENDING, cfec_dpi_apply_pending()));
+    end
     $display("%t apply of CFG_MODE %h before frame %0d", $time, mode, frame);
     done++;
   endtask
@@ -907,6 +911,11 @@ module cfec_top_tb;
                0
            )
            ));
+    end
+    if (cfec_dpi_case("expect_resyncs_max") >= 0 &&
+        cfec_dpi_event(0) > cfec_dpi_case("expect_resyncs_max")) begin
+      fail($sformatf("the case allows at most %0d resynchronizations, the model made %0d",
+                     cfec_dpi_case("expect_resyncs_max"), cfec_dpi_event(0)));
     end
     $display("frames %0d, beats %0d (%0d flagged), truncations %0d, reset closures %0d",
              scoreboard.frames_done, scoreboard.checked_beats, scoreboard.flagged_beats,
