@@ -172,26 +172,27 @@ module cfec_arbiter_harness
       read_slot = slot_index - 4'(stage + 1);
       read_block = fill_block - slot_t'(int'(slot_index) < stage + 1);
       if (int'(advances) > stage) begin
-        if (u_arbiter.contexts[stage].slot_index != read_slot
-            || u_arbiter.contexts[stage].tile != read_slot[2:0]
-            || u_arbiter.contexts[stage].base != store_t'(read_block + slot_t'(SLOTS - BANKS))) begin
+        if (u_arbiter.u_check.contexts[stage].slot_index != read_slot
+            || u_arbiter.u_check.contexts[stage].tile != read_slot[2:0]
+            || u_arbiter.u_check.contexts[stage].base
+            != store_t'(read_block + slot_t'(SLOTS - BANKS))) begin
           contexts_follow = 1'b0;
         end
       end else begin
-        if (u_arbiter.contexts[stage] != '0
-            || (stage < READ_STAGES && u_arbiter.reads[stage] != '0)) begin
+        if (u_arbiter.u_check.contexts[stage] != '0
+            || (stage < READ_STAGES && u_arbiter.u_check.reads[stage] != '0)) begin
           contexts_follow = 1'b0;
         end
       end
     end
     if (int'(advances) > CONTEXT_STAGES
-        && (u_arbiter.commit_tile != contexts_tile(CONTEXT_STAGES)
-        || u_arbiter.commit_base != contexts_base(CONTEXT_STAGES))) begin
+        && (u_arbiter.u_select.commit_tile != contexts_tile(CONTEXT_STAGES)
+        || u_arbiter.u_select.commit_base != contexts_base(CONTEXT_STAGES))) begin
       contexts_follow = 1'b0;
     end
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int lane = 0; lane < ENGINE_LANES; lane++) begin
-        if ((int'(advances) <= READ_STAGES && u_arbiter.checking[bank][lane].valid)
+        if ((int'(advances) <= READ_STAGES && u_arbiter.u_check.checking[bank][lane].valid)
             || (int'(advances) <= READ_STAGES + 1 && u_arbiter.budgeting[bank][lane].valid)
             || (int'(advances) <= READ_STAGES + 2 && u_arbiter.selecting[bank][lane].valid)
             || (int'(advances) <= READ_STAGES + 2 && u_arbiter.select_admitted[bank][lane])
@@ -263,10 +264,10 @@ module cfec_arbiter_harness
           decode = 1'b0;
           marked = 1'b1;
           if (stage <= READ_STAGES) begin
-            decode = u_arbiter.reads[stage-1][bank];
+            decode = u_arbiter.u_check.reads[stage-1][bank];
             marked = touched_flags[store][entry][parity];
           end else if (stage == READ_STAGES + 1) begin
-            decode = u_arbiter.checking[bank][lane].valid;
+            decode = u_arbiter.u_check.checking[bank][lane].valid;
             marked = touched_flags[store][entry][parity];
           end else if (stage == READ_STAGES + 2) begin
             decode = u_arbiter.budgeting[bank][lane].valid;
@@ -315,7 +316,7 @@ module cfec_arbiter_harness
           logic [1:0] row_part;
           row_t [1:0] offset;
           case (stage)
-            0: decode = u_arbiter.checking[bank][lane].valid;
+            0: decode = u_arbiter.u_check.checking[bank][lane].valid;
             1: decode = u_arbiter.budgeting[bank][lane].valid;
             2: decode = u_arbiter.selecting[bank][lane].valid;
             default: decode = u_arbiter.committed[bank][lane];
@@ -323,9 +324,9 @@ module cfec_arbiter_harness
           for (int index = 0; index < 2; index++) begin
             case (stage)
               0: begin
-                valid[index] = u_arbiter.checking[bank][lane].flip[index].valid;
-                row_part[index] = u_arbiter.checking[bank][lane].flip[index].row_part;
-                offset[index] = u_arbiter.checking[bank][lane].flip[index].offset;
+                valid[index] = u_arbiter.u_check.checking[bank][lane].flip[index].valid;
+                row_part[index] = u_arbiter.u_check.checking[bank][lane].flip[index].row_part;
+                offset[index] = u_arbiter.u_check.checking[bank][lane].flip[index].offset;
               end
               1: begin
                 valid[index] = u_arbiter.budgeting[bank][lane].flip[index].valid;
@@ -338,9 +339,10 @@ module cfec_arbiter_harness
                 offset[index] = u_arbiter.selecting[bank][lane].flip[index].offset;
               end
               default: begin
-                valid[index] = u_arbiter.commit_decodes[bank][lane].flip[index].valid;
-                row_part[index] = u_arbiter.commit_decodes[bank][lane].flip[index].row_part;
-                offset[index] = u_arbiter.commit_decodes[bank][lane].flip[index].offset;
+                valid[index] = u_arbiter.u_select.commit_decodes[bank][lane].flip[index].valid;
+                row_part[index] =
+                    u_arbiter.u_select.commit_decodes[bank][lane].flip[index].row_part;
+                offset[index] = u_arbiter.u_select.commit_decodes[bank][lane].flip[index].offset;
               end
             endcase
           end
@@ -372,8 +374,8 @@ module cfec_arbiter_harness
           row_part[index] = u_arbiter.selecting[bank][lane].flip[index].row_part;
         end
         if (u_arbiter.select_admitted[bank][lane]
-            && (int'(u_arbiter.select_budget_before[bank][lane].row) != row_below
-            || int'(u_arbiter.select_budget_before[bank][lane].column) != column_below)) begin
+            && (int'(u_arbiter.select_row_before[bank][lane]) != row_below
+            || int'(u_arbiter.select_column_before[bank][lane]) != column_below)) begin
           budgets_agree = 1'b0;
         end
         if (u_arbiter.select_admitted[bank][lane]) begin

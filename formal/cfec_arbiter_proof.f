@@ -18,6 +18,10 @@ rtl/decoder/cfec_arbiter_budget.sv
 rtl/decoder/cfec_arbiter_flip_decode.sv
 rtl/decoder/cfec_arbiter_stale_route.sv
 rtl/decoder/cfec_arbiter_commit_ports.sv
+rtl/decoder/cfec_arbiter_stale_lanes.sv
+rtl/decoder/cfec_arbiter_check_stage.sv
+rtl/decoder/cfec_arbiter_budget_stage.sv
+rtl/decoder/cfec_arbiter_select_stage.sv
 rtl/decoder/cfec_commit_arbiter.sv
 rtl/checkers/cfec_flip_order_checker.sv
 formal/cfec_arbiter_harness.sv

@@ -43,7 +43,11 @@ rtl/decoder/cfec_arbiter_budget_lane.sv
 rtl/decoder/cfec_arbiter_prefix_count.sv
 rtl/decoder/cfec_arbiter_budget.sv
 rtl/decoder/cfec_arbiter_commit_ports.sv
+rtl/decoder/cfec_arbiter_stale_lanes.sv
 rtl/decoder/cfec_arbiter_popcount.sv
+rtl/decoder/cfec_arbiter_check_stage.sv
+rtl/decoder/cfec_arbiter_budget_stage.sv
+rtl/decoder/cfec_arbiter_select_stage.sv
 rtl/decoder/cfec_commit_arbiter.sv
 rtl/decoder/cfec_decoder.sv
 rtl/output/cfec_deframer_shifter.sv

@@ -176,6 +176,19 @@ package cfec_pkg;
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [POS_W-1:0] pos_t;
 
+  // Decodes in the commit arbiter
+  typedef struct packed {
+    logic valid;
+    logic row_part;  // bit of W(b+1), else of W(b)
+    row_t offset;    // column of a row-part flip, row of a column-part flip
+  } arbiter_flip_t;
+
+  typedef struct packed {
+    logic valid;
+    synd_t syndrome;
+    arbiter_flip_t [1:0] flip;
+  } arbiter_decode_t;
+
   typedef enum logic [0:0] {
     MOD_QPSK  = 1'b0,
     MOD_16QAM = 1'b1

@@ -99,5 +99,5 @@ bind cfec_commit_arbiter cfec_flip_order_checker u_flip_order_checker (
     .flip_slot  (flips.slot),
     .flip_row   (flips.row),
     .flip_column(flips.column),
-    .choice     (arriving[0][0].syndrome)
+    .choice     (candidates[0].syndrome[0])
 );

@@ -15,7 +15,11 @@ TEST_SV := rtl/cfec_pkg.sv \
 	rtl/decoder/cfec_arbiter_prefix_count.sv \
 	rtl/decoder/cfec_arbiter_budget.sv \
 	rtl/decoder/cfec_arbiter_commit_ports.sv \
+	rtl/decoder/cfec_arbiter_stale_lanes.sv \
 	rtl/decoder/cfec_arbiter_popcount.sv \
+	rtl/decoder/cfec_arbiter_check_stage.sv \
+	rtl/decoder/cfec_arbiter_budget_stage.sv \
+	rtl/decoder/cfec_arbiter_select_stage.sv \
 	rtl/decoder/cfec_commit_arbiter.sv \
 	rtl/checkers/cfec_commit_arbiter_checker.sv \
 	dv/unit/arbiter/arbiter.vlt \

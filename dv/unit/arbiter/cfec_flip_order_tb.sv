@@ -87,13 +87,13 @@ module cfec_flip_order_tb;
     if (rst_n) begin
       flips <= flips + $countones(flip_valid);
       early_drops <= early_drops + $countones(
-          u_dut.u_arbiter.budget_valid & u_dut.u_arbiter.budget_early_stale
+          u_dut.u_arbiter.u_budget.budget_valid & u_dut.u_arbiter.budget_early_stale
       );
       late_drops <= late_drops + $countones(
-          u_dut.u_arbiter.select_admitted & u_dut.u_arbiter.late_stale
+          u_dut.u_arbiter.select_admitted & u_dut.u_arbiter.u_select.late_stale
       );
       same_slot_drops <= same_slot_drops + $countones(
-          u_dut.u_arbiter.left & ~u_dut.u_arbiter.granted
+          u_dut.u_arbiter.u_select.left & ~u_dut.u_arbiter.u_select.granted
       );
     end
   end
