@@ -116,11 +116,13 @@ gate:
 	$(MAKE) --no-print-directory -k -f dv/gate/gate.mk FLOW_HOME=$(FLOW_HOME) gate
 
 # LAYOUT
-# Units of the reduced build that make pnr lays out one by one. The window and
-# the syndrome store are past 40,000 cells, so their slots, the crossbar, the
-# store's bypass and the window's RAM wrappers go alone.
+# Units of the reduced build that make pnr lays out one by one. The window, the
+# syndrome store and the commit arbiter are past 40,000 cells, so their slots,
+# the crossbar, the store's bypass, the window's RAM wrappers and the arbiter's
+# pipeline stages go alone.
 PNR_TOPS ?= cfec_engine_bank cfec_window_slot cfec_window_xbar cfec_ram_1p cfec_ram_1r1w \
-	cfec_synd_store_slot cfec_synd_store_bypass cfec_commit_arbiter cfec_sched cfec_combiner cfec_tracker cfec_aligner cfec_deskew \
+	cfec_synd_store_slot cfec_synd_store_bypass cfec_arbiter_check_stage cfec_arbiter_budget_stage \
+	cfec_arbiter_select_stage cfec_sched cfec_combiner cfec_tracker cfec_aligner cfec_deskew \
 	cfec_interleaver cfec_deframer cfec_output_stage cfec_regs
 export PNR_TOPS
 

@@ -76,6 +76,10 @@ TESTS = {
     "rtl/decoder/cfec_arbiter_popcount.sv": "arbiter_n32",
     "rtl/decoder/cfec_arbiter_prefix_count.sv": "arbiter_budget",
     "rtl/decoder/cfec_arbiter_stale_route.sv": "arbiter_n32",
+    "rtl/decoder/cfec_arbiter_stale_lanes.sv": "arbiter_n32",
+    "rtl/decoder/cfec_arbiter_check_stage.sv": "arbiter_n32",
+    "rtl/decoder/cfec_arbiter_budget_stage.sv": "arbiter_n32",
+    "rtl/decoder/cfec_arbiter_select_stage.sv": "arbiter_n32",
     "rtl/output/cfec_deframer_shifter.sv": "output_n32",
 }
 
@@ -116,6 +120,10 @@ UNITS = {
     "cfec_arbiter_popcount": "scheduler",
     "cfec_arbiter_prefix_count": "scheduler",
     "cfec_arbiter_stale_route": "scheduler",
+    "cfec_arbiter_stale_lanes": "scheduler",
+    "cfec_arbiter_check_stage": "scheduler",
+    "cfec_arbiter_budget_stage": "scheduler",
+    "cfec_arbiter_select_stage": "scheduler",
     "cfec_deframer_shifter": "deframer",
 }
 
