@@ -895,8 +895,13 @@ crossbar and its two RAM wrappers, and the store as its slot and its bypass.
 ``make pnr PNR_TOPS="<modules>"`` names the blocks.
 
 The commit arbiter is 45,582 cells in the reduced top, also past the
-40,000-cell mark, but ``make pnr`` takes it whole at the reduced size and has
-no smaller block for it. It has not been laid out.
+40,000-cell mark, so it goes as its three pipeline stages. The check stage
+(``cfec_arbiter_check_stage``) holds the read context, the candidate capture
+and the early stale check, the budget stage (``cfec_arbiter_budget_stage``)
+the budget scan, the late stale drops and the same-slot pairs, and the select
+stage (``cfec_arbiter_select_stage``) the grants, the commit ports and the
+commit register. Each stage ends in its own registers, and
+``cfec_commit_arbiter`` only connects them. The stages have not been laid out.
 
 .. list-table::
    :header-rows: 1
@@ -945,8 +950,8 @@ no smaller block for it. It has not been laid out.
    * - Commit arbiter
      - 1
      - 45,582
-     - ``cfec_commit_arbiter``, whole at the reduced size, although it is
-       past 40,000 cells
+     - ``cfec_arbiter_check_stage``, ``cfec_arbiter_budget_stage`` and
+       ``cfec_arbiter_select_stage``
    * - Scheduler
      - 1
      - 893
