@@ -18,13 +18,13 @@ proc gate_enables {pattern} {
   return $pins
 }
 
-set commit_registers [cells_named {u_decoder.u_arbiter/commit*}]
-set budget_registers [cells_named {u_decoder.u_arbiter/budget*}]
-set grant_registers [cells_named {u_decoder.u_arbiter/committed*}]
+set commit_registers [cells_named {u_decoder.u_arbiter.u_select/commit*}]
+set budget_registers [cells_named {u_decoder.u_arbiter.u_check/budget*}]
+set grant_registers [cells_named {u_decoder.u_arbiter.u_select/committed*}]
 # The flips merged by slot and the commit tile are registers named after the
 # interface signals that they drive.
-set slot_flip_registers [concat [cells_named {u_decoder.u_arbiter/flips.*_flip_*}] \
-  [cells_named {u_decoder.u_arbiter/commit.own_tile*}]]
+set slot_flip_registers [concat [cells_named {u_decoder.u_arbiter.u_select/flips.*_flip_*}] \
+  [cells_named {u_decoder.u_arbiter.u_select/flips.tile*}]]
 set paths [list \
   "commit to store zero flags" \
     [list -from $commit_registers -to [cells_named {u_decoder.u_store*zero*}]] \
@@ -39,13 +39,17 @@ set paths [list \
   "store unit touched lookup" \
     [list -to [get_ports -quiet {*lookup_touched*}]] \
   "arbiter budget scan" \
-    [list -from $budget_registers -to [cells_named {u_decoder.u_arbiter/select_admitted*}]] \
+    [list -from $budget_registers -to [cells_named {u_decoder.u_arbiter.u_budget/select_admitted*}]] \
   "arbiter select loop" \
     [list -from $grant_registers -to $grant_registers] \
   "arbiter to window flip states" \
     [list -from $slot_flip_registers -to [cells_named {u_decoder.u_window/g_slot*/g_row*/flips*}]] \
   "arbiter select to slot flips" \
     [list -from $grant_registers -to $slot_flip_registers] \
+  "arbiter unit budget scan" \
+    [list -from [get_ports -quiet {budget_*}] -to [cells_named {select_admitted*}]] \
+  "arbiter unit select loop" \
+    [list -from [cells_named {committed*}] -to [cells_named {committed*}]] \
   "deframer payload shift" \
     [list -to [cells_named {u_deframer/packed_bits*}]] \
   "enh_strobe to quantizer set loads" \
