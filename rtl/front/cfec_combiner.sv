@@ -48,17 +48,15 @@ module cfec_combiner
       .gated_clk  (gated_clk)
   );
 
-  // AMPLITUDES
-  // The tracker loads the thresholds of a group in the clock of its strobe,
-  // so the samples of that clock meet them at the compare stage.
-  sample_set_t                                                                in_samples;
-  logic                                                                       compare_valid;
-  logic                                                                       compare_qam;
-  logic                                                                       compare_three_core;
-  logic        [POLS-1:0][LANES_PER_POL-1:0][COMPONENTS-1:0]                  compare_sign;
-  logic        [POLS-1:0][LANES_PER_POL-1:0][COMPONENTS-1:0][AMPLITUDE_W-1:0] compare_amplitude;
-  logic        [POLS-1:0][    QAM_LANES-1:0][COMPONENTS-1:0][ DISTANCE_W-1:0] compare_distance;
-  logic        [POLS-1:0][LANES_PER_POL-1:0][COMPONENTS-1:0][AMPLITUDE_W-1:0] next_amplitude;
+  // CAPTURE
+  // The ports are registered on the free-running clock, because the gated
+  // clock arrives too late for hold on a path straight from a port. A stopped
+  // core loads nothing here, so these registers are clocked but hold still.
+  sample_set_t in_samples;
+  sample_set_t capture_samples;
+  logic        capture_valid;
+  logic        capture_qam;
+  logic        capture_three_core;
 
   for (genvar pol = 0; pol < POLS; pol++) begin : g_in_pol
     for (genvar lane = 0; lane < LANES_PER_POL; lane++) begin : g_in_lane
@@ -68,42 +66,43 @@ module cfec_combiner
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      capture_valid <= 1'b0;
+    end else begin
+      capture_valid <= in_valid && core_enabled;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (core_enabled) begin
+      capture_samples    <= in_samples;
+      capture_qam        <= cfg.modulation == MOD_16QAM;
+      capture_three_core <= cfg.three_core;
+    end
+  end
+
+  // AMPLITUDES
+  logic [POLS-1:0][LANES_PER_POL-1:0][COMPONENTS-1:0]                  compare_sign;
+  logic [POLS-1:0][LANES_PER_POL-1:0][COMPONENTS-1:0][AMPLITUDE_W-1:0] compare_amplitude;
+  logic [POLS-1:0][    QAM_LANES-1:0][COMPONENTS-1:0][ DISTANCE_W-1:0] compare_distance;
+
   always_comb begin
     for (int pol = 0; pol < POLS; pol++) begin
       for (int lane = 0; lane < LANES_PER_POL; lane++) begin
         for (int component = 0; component < COMPONENTS; component++) begin
           logic [SAMPLE_W-1:0] sample;
-          sample = in_samples[pol][lane][component];
-          next_amplitude[pol][lane][component] = sample[SAMPLE_W-1] ? AMPLITUDE_W'(-sample) :
-              AMPLITUDE_W'(sample);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge gated_clk) begin
-    if (!rst_n) begin
-      compare_valid <= 1'b0;
-    end else begin
-      compare_valid <= in_valid && core_enabled;
-    end
-  end
-
-  always_ff @(posedge gated_clk) begin
-    compare_qam <= cfg.modulation == MOD_16QAM;
-    compare_three_core <= cfg.three_core;
-    compare_amplitude <= next_amplitude;
-    for (int pol = 0; pol < POLS; pol++) begin
-      for (int lane = 0; lane < LANES_PER_POL; lane++) begin
-        for (int component = 0; component < COMPONENTS; component++) begin
-          compare_sign[pol][lane][component] <= in_samples[pol][lane][component][SAMPLE_W-1];
+          sample = capture_samples[pol][lane][component];
+          compare_sign[pol][lane][component] = sample[SAMPLE_W-1];
+          compare_amplitude[pol][lane][component] = sample[SAMPLE_W-1] ?
+              AMPLITUDE_W'(-sample) : AMPLITUDE_W'(sample);
         end
       end
       for (int lane = 0; lane < QAM_LANES; lane++) begin
         for (int component = 0; component < COMPONENTS; component++) begin
           logic [AMPLITUDE_W-1:0] amplitude;
-          amplitude = next_amplitude[pol][lane][component];
-          compare_distance[pol][lane][component] <= DISTANCE_W'(amplitude >= INNER_EDGE ?
+          amplitude = compare_amplitude[pol][lane][component];
+          compare_distance[pol][lane][component] = DISTANCE_W'(amplitude >= INNER_EDGE ?
               amplitude - INNER_EDGE : INNER_EDGE - amplitude);
         end
       end
@@ -155,13 +154,31 @@ module cfec_combiner
   end
 
   // OUTPUT
-  always_ff @(posedge gated_clk) begin
+  // The tracker loads the thresholds of a group in the clock of its strobe,
+  // so the samples of that clock meet them here, one clock after capture.
+  soft_t [CORE_BITS-1:0] quantized_bits;
+
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       soft_out.valid <= 1'b0;
     end else begin
-      soft_out.valid <= compare_valid;
+      soft_out.valid <= capture_valid;
     end
   end
+
+  always_ff @(posedge gated_clk) begin
+    quantized_bits <= capture_qam ? qam_bits : qpsk_bits;
+  end
+
+  // The erasure is applied after the register, to keep the tracker's erase
+  // off a direct path into a gated register.
+  always_ff @(posedge clk) begin
+    if (clock_enable) begin
+      soft_out.erased <= quant.erase;
+    end
+  end
+
+  assign soft_out.soft_bits = soft_out.erased ? '0 : quantized_bits;
 
   // LINE VALID
   // Every valid input clock is passed on the free-running clock, one stage for
@@ -180,17 +197,8 @@ module cfec_combiner
 
   // The aligner follows a settings change with the first word taken under it
   always_ff @(posedge gated_clk) begin
-    soft_out.modulation <= compare_qam ? MOD_16QAM : MOD_QPSK;
-    soft_out.three_core <= compare_three_core;
-  end
-
-  always_ff @(posedge gated_clk) begin
-    soft_out.erased <= quant.erase;
-    if (quant.erase) begin
-      soft_out.soft_bits <= '0;
-    end else begin
-      soft_out.soft_bits <= compare_qam ? qam_bits : qpsk_bits;
-    end
+    soft_out.modulation <= capture_qam ? MOD_16QAM : MOD_QPSK;
+    soft_out.three_core <= capture_three_core;
   end
 
 endmodule
