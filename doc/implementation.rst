@@ -260,8 +260,9 @@ never allow.
 Mutants
 ~~~~~~~
 
-m16 (one more clock edge for a disabled combiner) survives ``combiner_n32``
-and is waived, because no killing test or proof of equivalence was found. m14
+m16 (one more clock edge for a disabled combiner) is killed by
+``combiner_n32``, because the combiner's checker counts the edges of the gated
+clock in every clock against the rule of a stopped core. No row is waived. m14
 is proved equivalent with eqy on every run. m23 and m32 to m35 left the table
 because they did not build, since their faults trip the elaboration check of
 the three-core gearbox, and m31 because its line is gone. m05 and m11 left it

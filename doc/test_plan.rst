@@ -150,7 +150,8 @@ the fault level, so cores enter and leave the fault state.
    * - a core faulted in a group that a held set skipped is still erased
      - ``combiner_n32``, ``combiner_n128``, ``top_qpsk_fault_short_group_n32``
      - ``c_skipped_fault_erased``
-   * - stopped clock of a disabled core
+   * - stopped clock of a disabled core, and every edge of the gated clock
+       against the rule of a stopped core (``a_gated_edges``)
      - ``combiner_n32``, ``combiner_n128``
      - ``c_core_clock_stopped``
 

@@ -7,6 +7,7 @@ module cfec_combiner_checker
     input logic                  in_valid,
     input logic                  core_enabled,
     input logic                  clock_enable,
+    input logic                  gated_clk,
     input logic                  soft_valid,
     input logic                  soft_line_valid,
     input logic                  soft_erased,
@@ -70,6 +71,43 @@ module cfec_combiner_checker
   assert property (@(posedge clk) started && rst_n && !clock_enable |-> !soft_valid)
   else $error("a stopped combiner holds a valid word");
 
+  // GATED CLOCK EDGES
+  // The rule of a stopped core, counted edge by edge: the gated clock runs
+  // while the core is enabled and for the LATENCY clocks that the samples of
+  // its last enabled clock take to leave, and then stops. The clocks of a
+  // reset and the LATENCY after it are not counted.
+  logic   [LATENCY-1:0] enabled_before = '0;
+  logic   [LATENCY-1:0] reset_before = '1;
+  logic                 edge_expected = 1'b0;
+  logic                 edge_counted = 1'b0;
+  longint               gated_edges = 0;
+  longint               gated_edges_before = 0;
+
+  always @(posedge gated_clk) begin
+    gated_edges <= gated_edges + 1;
+  end
+
+  always @(posedge clk) begin
+    enabled_before <= {enabled_before[LATENCY-2:0], core_enabled};
+    reset_before   <= {reset_before[LATENCY-2:0], !rst_n};
+    edge_expected  <= core_enabled || enabled_before != '0;
+    edge_counted   <= started && rst_n && reset_before == '0;
+  end
+
+  always @(negedge clk) begin
+    gated_edges_before <= gated_edges;
+    if (edge_counted) begin
+      a_gated_edges :
+      assert (gated_edges - gated_edges_before == longint'(edge_expected))
+      else
+        $error(
+            "combiner gated clock gave %0d edges in a clock where the core rule expects %0d",
+            gated_edges - gated_edges_before,
+            edge_expected
+        );
+    end
+  end
+
 endmodule
 
 bind cfec_combiner cfec_combiner_checker u_checker (
@@ -78,6 +116,7 @@ bind cfec_combiner cfec_combiner_checker u_checker (
     .in_valid       (in_valid),
     .core_enabled   (core_enabled),
     .clock_enable   (clock_enable),
+    .gated_clk      (gated_clk),
     .soft_valid     (soft_out.valid),
     .soft_line_valid(soft_out.line_valid),
     .soft_erased    (soft_out.erased),

@@ -94,7 +94,7 @@ notes.
 | 80 t = 2 syndrome-domain engines, parity-bit reject, reliable bits never flipped | built, unit tested | `make test` (`engine_n32`, `engine_n128`, `decoder_marks_n32`) |
 | Window decoder, two iterations per shift, 1,280 decodes per 16 clocks, arbitration, W0 rule | built, bit-exact with the C model at both sizes. The budget has a pipeline stage of its own (DECODE_DEPTH = 11), and forced shifts keep the cadence through a resynchronization. | `make test` (`decoder_*`, `arbiter_n32`, `arbiter_budget`) |
 | Zero-syndrome skip, bank gating, early end | built, bit-exact with the C model. The zero flags are registered, the gating decisions fall on fixed slots, and each bank's clock-gate enable is a flop that leads the read. | `make test` (`decoder_noiseless_n32`, `decoder_idle_n32`, `top_qpsk_target3_n128`), `make formal` (`sched_latency`) |
-| Per-core clock gates of a disabled core | built, unit tested, cover point `c_core_clock_stopped` hit | `make test` (`combiner_n32`) |
+| Per-core clock gates of a disabled core | built, unit tested, cover point `c_core_clock_stopped` hit, and every edge of each combiner's gated clock checked against the rule of a stopped core | `make test` (`combiner_n32`) |
 | Deframer, output FIFO, truncation | built, unit tested, top level | `make test` (`output_n32`, `output_n128`), `make formal` (`output_order`) |
 | APB4 registers, shadow configuration, per-core corrected-ones and corrected-zeros counters, uncorrectable-block counters, interrupts | built, unit tested, top level. Modulation and core-count changes under traffic pass at both sizes. | `make test` (`regs`, `top_qpsk_mode_change_n32`, `top_qpsk_mode_change_n128`, `top_qpsk_core_count_change_n128`) |
 | Resets, each alone in mid-traffic, and an access in the first clock after each | built, top level | `make test` (`top_qpsk_resets_n32`, `top_qpsk_presetn_n32`, `top_qpsk_rst_tready_n32`, `top_qpsk_resets_n128`) |
@@ -148,7 +148,7 @@ Threshold sweep of the implementation notes.
 | Output stage at N = 8, beats and frames in order through backpressure, truncation and both resets | proved by k-induction (depth 5) | `make formal` |
 | No position flipped twice, commit arbiter and syndrome store at N = 16 | proved by k-induction (depth 3), and the harness runs in Verilator with random inputs | `make formal`, `make test` (`flip_order_n16`) |
 | Line, branch and cover-point coverage of the N = 32 and unit runs | 519 of 520 lines, 804 of 806 branches and all 85 planned cover points, with `c_budget_drop` excluded with its reason. A waiver whose text has moved fails the target. | `make coverage` |
-| Mutants, 30 deliberate test bugs in `mutants/ci.list` (m05, m11, m23 and m31 to m35 dropped, m36 to m38 drawn) | 29 passed on this release: 28 killed by their tests and m14 proved equivalent with eqy (`mutants/m14.eqy`). m16 is waived. | `make mutants` |
+| Mutants, 30 deliberate test bugs in `mutants/ci.list` (m05, m11, m23 and m31 to m35 dropped, m36 to m38 drawn) | 29 passed on this release: 28 killed by their tests and m14 proved equivalent with eqy (`mutants/m14.eqy`). m16, waived in that run, has since been killed by `combiner_n32` in a run of its own row. | `make mutants` |
 | Synthesized output stage (N = 32) started from X in Icarus | every control output known from the first clock after reset | `make gate GATE_TOP=cfec_output_stage` |
 | Synthesized reduced top of this release candidate started from X in Icarus | every control output known from the first clock after reset | `make gate` |
 | The same netlist against the C model in Verilator on `qpsk_noisy_n32` | passes, 48 frames and 2,755 beats bit for bit, at most 172 clocks of latency | `make gate` |
@@ -188,7 +188,7 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | CI time | the requirements aim at half an hour for the six targets. This release candidate took 36 min 10 s on eight cores with a synthesis and a layout beside it, and the best run 30 min 21 s. `make lint` runs alone first and takes about 12 minutes on one core. |
 | Known-issue cases in CI | `top_mix13_n32`, `top_mix17_n32`, `top_mix18_n32` and `deskew_threshold_n128` fail and are listed with their reasons in `dv/tests.list`, so `make test` reports them and passes. |
 | Excluded cover point | `c_budget_drop` cannot be reached at N = 32, and the full-size cases that reach it are built without coverage. It is excluded in `dv/coverage_waivers.txt` with this reason, and `make coverage` prints it. |
-| Mutants | m16 (one more clock edge for a disabled combiner) survives `combiner_n32` and is waived, because no killing test or proof of equivalence was found. m23 and m32 to m35 left the table because they did not build (their faults trip the elaboration check of the three-core gearbox) and m31 because its line is gone. m05 and m11 left it because their lines are gone. |
+| Mutants | m23 and m32 to m35 left the table because they did not build (their faults trip the elaboration check of the three-core gearbox) and m31 because its line is gone. m05 and m11 left it because their lines are gone. |
 | Full-size decoder smoke case outside CI | `decoder_smoke_errors_n128` needs a full-size decoder model of its own, so it runs from `make test-full`. It has not been run on this release. On four or more cores the five `decoder_*_n128` cases in CI check the same decoder bit for bit. |
 | Full-size arbiter testbench outside CI | the N = 32 cases never reach the budget scan, which CI checks with `arbiter_budget` and the full-size cases. The N = 128 arbiter testbench (`make -f dv/unit/arbiter/arbiter.mk run N=128`) takes about 40 minutes to build and has not been run on the two-stage arbiter. |
 | Threshold lag on a factor step | the factor strobed with a group sets the thresholds of the next group (Channel-quality tracker in the specification), so a step in the enhancement factor is quantized one group late, and two groups late after a group shorter than 8 valid clocks. At σ² = 1,024 a doubling of the factor marks wrong bits reliable at about 3e-5 for that group, computed as Q(4). Groups shorter than 16 valid clocks also bias E low, and repeated groups of fewer than 8 valid clocks never leave the reset set (the factor-step row of the design review). |
