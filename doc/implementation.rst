@@ -1032,14 +1032,14 @@ net or a negative slack.
      - 0
      - 10 min / 2.0 GB
    * - ``cfec_combiner``
-     - 3,231
-     - 388 um²
-     - 44%
-     - +1,330.6 / +1,520.8 ps
-     - +27.2 / +26.9 ps
+     - 3,708
+     - 412 um²
+     - 46%
+     - +1,185.8 / +1,455.5 ps
+     - +10.7 / +13.4 ps
      - 0
      - 0
-     - 1 h 22 min / 3.7 GB
+     - 25 min 58 s / 3.4 GB
    * - ``cfec_sched``
      - 1,065
      - 124 um²
@@ -1128,18 +1128,15 @@ routing and later taken up again from their global routing results, with the sam
 script (the RTL and the config had not changed in between). Their run time
 counts from global routing on, and the steps before it took about 26 and 41
 minutes. Its layout ran outside the make targets, before ``make pnr`` existed,
-with the same flow call, timing step and report script. The combiner's run
-stopped after its timing step, when its copy of ``scripts/pnr.sh`` was edited
-under it, so its row was printed by ``scripts/pnr_report.py
-build/pnr/cfec_combiner``. The combiner was laid out from the RTL of commit
-56e9c54.
+with the same flow call, timing step and report script. The combiner was laid
+out with 75 ps, two threads and the RTL whose ports are captured on the
+free-running clock, beside test builds and other layouts.
 
 We run two layouts at a time beside other builds, so the run times are those
 of a loaded machine (load average 20 to 48). The flow takes four threads by
 default, and ``PNR_THREADS`` lowers that when layouts share the machine. The
-combiner ran with four. The hold buffer (``cfec_ram_1r1w``) was laid out with
-two threads from the RTL of this release, beside syntheses and test builds at
-a load average of 10 to 30. Its run was the first to write the clock latency
+hold buffer (``cfec_ram_1r1w``) was laid out with two threads from the RTL of
+this release, beside syntheses and test builds at a load average of 10 to 30. Its run was the first to write the clock latency
 reports, from which the SDC now takes 75 ps. The scheduler, the deframer and
 the interleaver were laid out with two threads each and the RTL of this
 release, two at a time on two cores beside test builds and syntheses.
@@ -1149,8 +1146,9 @@ The minimum input delay of the SDC was 20 ps at first, then 250 ps, then
 
 - The scheduler, the deframer, the interleaver, the deskew, the registers
   and the store bypass were laid out with 75 ps.
-- The combiner and the hold buffer were laid out with 250 ps, so their input
-  hold paths have not been checked at 75 ps.
+- The combiner was laid out again with 75 ps.
+- The hold buffer was laid out with 250 ps, so its input hold paths have not
+  been checked at 75 ps.
 - The aligner was laid out again with 75 ps and the RTL of this release. Its
   earlier run (6,484 cells, +1,117.2 / +1,447.3 ps setup, +36.5 / +8.8 ps hold,
   1 h 46 min) was synthesized against 20 ps.
@@ -1158,8 +1156,8 @@ The minimum input delay of the SDC was 20 ps at first, then 250 ps, then
   repaired against the smaller delay, which is the stricter check.
 - The output stage's value is not recorded.
 
-Setup depends on none of these values. The combiner and the engine bank have
-changed since their layouts, and the deskew and the interleaver have since
+Setup depends on none of these values. The engine bank has changed since its
+layout, and the deskew and the interleaver have since
 gained the two bits of a frame's ``REL_THR`` that travel with its data.
 
 The scheduler's worst setup path at both corners runs straight from an input
@@ -1175,18 +1173,23 @@ register, so its worst path runs from an input to an output
 (``newer_select`` to ``bank_row_marks``) within the 40 percent of the period
 that the port budgets leave it.
 
-The combiner had failed in clock tree synthesis against the 20 ps minimum
-input delay. With 250 ps its clock tree step found no hold violation. Its
-detailed routing was left with one violation after the fourth iteration and
-cleared it in the first stubborn-tile iteration, after 71 minutes in all.
-With 75 ps and the RTL of this release it failed again in clock tree
-synthesis (``make pnr PNR_TOPS=cfec_combiner``, 4 min 43 s). Hold repair
-stopped at the flow's buffer limit after 649 hold buffers, with -140.5 ps at
-BC left into the registers that take the samples (``compare_amplitude``,
-``compare_sign``, ``compare_distance``) and the configuration bits. These sit
-behind the core's clock gate, so their clock arrives well after the 75 ps at
-which an input may change. Two attempts have now failed at the smaller
-delays, so the combiner stands as a known issue with its clean run at 250 ps.
+The combiner failed in clock tree synthesis at 20 ps and again at 75 ps,
+where hold repair stopped at the flow's buffer limit after 649 buffers with
+-140.5 ps at BC left. The failing registers took the samples and the
+configuration bits straight from the ports behind the core's clock gate, and
+their clock arrived well after the 75 ps at which an input may change. The
+combiner now registers its samples, valid and settings on the free-running
+clock and demaps them after that register, so the gate drives only the output
+stage. The erasure zeroes the word after the output register, and only the
+quantizer thresholds reach a gated register from a port, through the compare
+logic. A stopped core's capture registers load nothing, so they are clocked
+but do not toggle. The latency stays at 2 clocks.
+
+With that RTL, hold repair in clock tree synthesis found 139 endpoints with
+-70.5 ps at worst (``capture_valid``) and fixed them with 272 buffers, and the
+layout is clean. Note that its BC clock latency report gives 65.2 ps to the
+earliest flop (``capture_qam``), below the 75 ps that the SDC takes as the
+smallest measured insertion delay.
 
 Blocks not yet laid out
 ~~~~~~~~~~~~~~~~~~~~~~~
