@@ -97,7 +97,7 @@ notes.
 | 80 t = 2 syndrome-domain engines, parity-bit reject, reliable bits never flipped | built, unit tested | `make test` (`engine_n32`, `engine_n128`, `decoder_marks_n32`) |
 | Window decoder, two iterations per shift, 1,280 decodes per 16 clocks, arbitration, W0 rule | built, bit-exact with the C model at both sizes. The budget has a pipeline stage of its own (DECODE_DEPTH = 11), and forced shifts keep the cadence through a resynchronization. | `make test` (`decoder_*`, `arbiter_n32`, `arbiter_budget`) |
 | Zero-syndrome skip, bank gating, early end | built, bit-exact with the C model. The zero flags are registered, the gating decisions fall on fixed slots, and each bank's clock-gate enable is a flop that leads the read. | `make test` (`decoder_noiseless_n32`, `decoder_idle_n32`, `top_qpsk_target3_n128`), `make formal` (`sched_latency`) |
-| Per-core clock gates of a disabled core | built, unit tested, cover point `c_core_clock_stopped` hit | `make test` (`combiner_n32`) |
+| Per-core clock gates of a disabled core | built, unit tested, cover point `c_core_clock_stopped` hit, and every edge of each combiner's gated clock checked against the rule of a stopped core | `make test` (`combiner_n32`) |
 | Deframer, output FIFO, truncation | built, unit tested, top level | `make test` (`output_n32`, `output_n128`), `make formal` (`output_order`) |
 | APB4 registers, shadow configuration, per-core corrected-ones and corrected-zeros counters, uncorrectable-block counters, interrupts | built, unit tested, top level. Modulation and core-count changes under traffic pass at both sizes. | `make test` (`regs`, `top_qpsk_mode_change_n32`, `top_qpsk_mode_change_n128`, `top_qpsk_core_count_change_n128`) |
 | Resets, each alone in mid-traffic, and an access in the first clock after each | built, top level | `make test` (`top_qpsk_resets_n32`, `top_qpsk_presetn_n32`, `top_qpsk_rst_tready_n32`, `top_qpsk_resets_n128`) |
@@ -123,7 +123,7 @@ the product's figures.
 | Window writes (flips) per bit position at 1 dB above threshold | at most 5% | met, 0.33% at 8.7 dB, 1.05 dB above the measured threshold of 7.65 dB | `make test` (`top_qpsk_target3_n128`) |
 | Commit budget P, smallest power of two within 0.05 dB of unlimited | rule of Threshold sweep in the test plan | met by P = 8, the RTL's value. P = 8 is 0.042 dB above unlimited with reliability marks and 0.043 dB without, each with a standard error of 0.002 dB (four and six seed sets of 12,000 blocks a point). | `make sweep` with the budget run's arguments (Threshold sweep in the test plan) |
 | Full-size clock, 2.5 ns | no negative setup or hold slack at WC and BC | not met. The whole full-size top meets the clock on every register path after synthesis, +196.3 ps at WC and +1,367.6 ps at BC with ideal clocks, on the RTL of this release before the frame's `REL_THR` travelled with its data. The unbuffered `rst_n` net (-5,629.6 ps at WC) and hold at BC (-11.9 ps) wait for placement and the clock tree, and the full size is not laid out. | `make synth SYN_BUILD=full SYN_TOP=cfec_top` |
-| Layout sign-off of the reduced build | every block routed, no router DRC violation, no negative setup or hold slack at WC and BC | not met, 13 of 17 blocks clean, the combiner only with the earlier 250 ps minimum input delay | `make pnr` |
+| Layout sign-off of the reduced build | every block routed, no router DRC violation, no negative setup or hold slack at WC and BC | not met, 13 of 17 blocks clean | `make pnr` |
 | CI time, six targets | half an hour | not met. This release candidate took 36 min 10 s on eight cores with a synthesis and a layout beside it, and the best run, on the version with the apply cases, 30 min 21 s. In these runs `make lint` ran alone first. It now runs beside `make test`, and no whole run has been timed with that change. | `.ci/run` |
 
 Target 1 is checked on every block at full size with `tready` held high, the
@@ -151,7 +151,7 @@ Threshold sweep of the implementation notes.
 | Output stage at N = 8, beats and frames in order through backpressure, truncation and both resets | proved by k-induction (depth 5) | `make formal` |
 | No position flipped twice, commit arbiter and syndrome store at N = 16 | proved by k-induction (depth 3), and the harness runs in Verilator with random inputs | `make formal`, `make test` (`flip_order_n16`) |
 | Line, branch and cover-point coverage of the N = 32 and unit runs | 519 of 520 lines, 804 of 806 branches and all 85 planned cover points, with `c_budget_drop` excluded with its reason. A waiver whose text has moved fails the target. | `make coverage` |
-| Mutants, 30 deliberate test bugs in `mutants/ci.list` (m05, m11, m23 and m31 to m35 dropped, m36 to m38 drawn) | 29 passed on this release: 28 killed by their tests and m14 proved equivalent with eqy (`mutants/m14.eqy`). m16 is waived. | `make mutants` |
+| Mutants, 30 deliberate test bugs in `mutants/ci.list` (m05, m11, m23 and m31 to m35 dropped, m36 to m38 drawn) | 29 passed on this release: 28 killed by their tests and m14 proved equivalent with eqy (`mutants/m14.eqy`). m16, waived in that run, has since been killed by `combiner_n32` in a run of its own row. | `make mutants` |
 | Synthesized output stage (N = 32) started from X in Icarus | every control output known from the first clock after reset | `make gate GATE_TOP=cfec_output_stage` |
 | Synthesized reduced top of this release candidate started from X in Icarus | every control output known from the first clock after reset | `make gate` |
 | The same netlist against the C model in Verilator on `qpsk_noisy_n32` | passes, 48 frames and 2,755 beats bit for bit, at most 172 clocks of latency | `make gate` |
@@ -174,7 +174,7 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` on this release candidate | 557,556 cells in 12 min 47 s and 1.6 GB, +890.3 ps setup at WC and +1,727.7 ps at BC from register to register, and -11.9 ps hold at BC with ideal clocks |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_top`, fifth attempt, on the RTL before the frame's `REL_THR` travelled with its data | 4,033,787 cells and 93 macros in 2 h 17 min 11 s and 10.2 GB. Every register path meets the clock, +196.3 ps at WC and +1,367.6 ps at BC (the arbiter's budget scan), with ideal clocks. `rst_n` is -5,629.6 ps at WC before it is buffered, and hold is -11.9 ps at BC. |
 | `make synth SYN_BUILD=full SYN_TOP=<unit>`, last run of each unit | every unit meets setup from register to register at both corners |
-| `make pnr` | 13 of 17 blocks clean: the engine bank, the aligner, the output stage, the combiner (with 250 ps), the scheduler, the deframer, the interleaver, the deskew, the registers, the store bypass, the window's crossbar, a hard-decision stripe and the window's hold buffer. The arbiter and the window slot passed global routing with positive slack and did not finish detailed routing. The tracker and the store slot were not run. |
+| `make pnr` | 13 of 17 blocks clean: the engine bank, the aligner, the output stage, the combiner, the scheduler, the deframer, the interleaver, the deskew, the registers, the store bypass, the window's crossbar, a hard-decision stripe and the window's hold buffer. The arbiter and the window slot passed global routing with positive slack and did not finish detailed routing. The tracker and the store slot were not run. |
 
 ## Known issues
 
@@ -184,14 +184,14 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Commit arbiter margin at full size | the worst register path of the whole full-size top is the arbiter's budget scan, with +196.3 ps at WC before placement. Wire delay after placement can take that margin. |
 | Reduced top hold at BC with ideal clocks | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -11.9 ps of hold slack at BC before placement and clock tree synthesis, which repair hold and run only on the blocks. |
 | Commit arbiter laid out whole above 40,000 cells | the arbiter is 45,582 cells at the reduced size, above the 40,000-cell mark, and `make pnr` lays it out whole. Its layout passed global routing with +284.6 ps and was stopped in detailed routing. |
-| Layout of the reduced build not finished | 13 of the 17 blocks are clean. The arbiter and the window slot passed global routing with positive slack but did not finish detailed routing in the time there was (the window slot's earlier run also ended on a stubborn M1 spacing violation), and the tracker and the store slot were not run. The engine bank and the clean combiner run are of earlier RTL, and the deskew and the interleaver have since gained the two bits of a frame's `REL_THR`. |
+| Layout of the reduced build not finished | 13 of the 17 blocks are clean. The arbiter and the window slot passed global routing with positive slack but did not finish detailed routing in the time there was (the window slot's earlier run also ended on a stubborn M1 spacing violation), and the tracker and the store slot were not run. The engine bank run is of earlier RTL, and the deskew and the interleaver have since gained the two bits of a frame's `REL_THR`. |
 | Window and store logic outside any block | about 8,100 cells of the window and 7,146 cells of the store are their own logic, which is not a module, so `make pnr` has no block for it. |
-| Combiner hold at 75 ps | with the SDC's 75 ps minimum input delay the combiner fails in clock tree synthesis, because hold repair stops at the flow's buffer limit (649 buffers, -140.5 ps at BC) into the sample registers behind the core's clock gate. It failed at 20 ps before and is clean at 250 ps. The hold buffer was laid out with 250 ps and the output stage's value is not recorded, so their input hold paths have not been checked at 75 ps. |
+| Input hold at 75 ps | the hold buffer was laid out with 250 ps and the output stage's value is not recorded, so their input hold paths have not been checked at 75 ps. The combiner's clean layout measured 65.2 ps of BC clock latency to its earliest flop, below the SDC's 75 ps. |
 | Port budgets between units | every block is laid out with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The paths between units are timed only in the whole full-size top before placement. |
 | CI time | the requirements aim at half an hour for the six targets. This release candidate took 36 min 10 s on eight cores with a synthesis and a layout beside it, and the best run 30 min 21 s. `make lint` now runs beside `make test`, and no whole run has been timed with that change. |
 | Known-issue cases in CI | `top_mix13_n32`, `top_mix17_n32`, `top_mix18_n32` and `deskew_threshold_n128` fail and are listed with their reasons in `dv/tests.list`, so `make test` reports them and passes. |
 | Excluded cover point | `c_budget_drop` cannot be reached at N = 32, and the full-size cases that reach it are built without coverage. It is excluded in `dv/coverage_waivers.txt` with this reason, and `make coverage` prints it. |
-| Mutants | m16 (one more clock edge for a disabled combiner) survives `combiner_n32` and is waived, because no killing test or proof of equivalence was found. m23 and m32 to m35 left the table because they did not build (their faults trip the elaboration check of the three-core gearbox) and m31 because its line is gone. m05 and m11 left it because their lines are gone. |
+| Mutants | m23 and m32 to m35 left the table because they did not build (their faults trip the elaboration check of the three-core gearbox) and m31 because its line is gone. m05 and m11 left it because their lines are gone. |
 | Full-size decoder smoke case outside CI | `decoder_smoke_errors_n128` needs a full-size decoder model of its own, so it runs from `make test-full`. It has not been run on this release. On four or more cores the five `decoder_*_n128` cases in CI check the same decoder bit for bit. |
 | Full-size arbiter testbench outside CI | the N = 32 cases never reach the budget scan, which CI checks with `arbiter_budget` and the full-size cases. The N = 128 arbiter testbench (`make -f dv/unit/arbiter/arbiter.mk run N=128`) takes about 40 minutes to build and has not been run on the two-stage arbiter. |
 | Threshold lag on a factor step | the factor strobed with a group sets the thresholds of the next group (Channel-quality tracker in the specification), so a step in the enhancement factor is quantized one group late, and two groups late after a group shorter than 8 valid clocks. At σ² = 1,024 a doubling of the factor marks wrong bits reliable at about 3e-5 for that group, computed as Q(4). Groups shorter than 16 valid clocks also bias E low, and repeated groups of fewer than 8 valid clocks never leave the reset set (the factor-step row of the design review). |
