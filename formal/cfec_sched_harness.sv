@@ -35,7 +35,6 @@ module cfec_sched_harness
   cfec_commit_if commit_flags ();
   cfec_window_ctrl_if window_control ();
   cfec_block_if block ();
-  cfec_status_if status ();
 
   // FILL SEQUENCE
   // Writes come in block order, as the interleaver sends them, at any rate.
@@ -97,7 +96,6 @@ module cfec_sched_harness
       .window_control   (window_control.scheduler),
       .drain_first_group(drain_first_group),
       .block            (block.source),
-      .status           (status.decoder),
       .bank_clock_enable(bank_clock_enable)
   );
 

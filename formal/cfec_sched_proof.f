@@ -7,7 +7,6 @@ rtl/if/cfec_store_ctrl_if.sv
 rtl/if/cfec_commit_if.sv
 rtl/if/cfec_window_ctrl_if.sv
 rtl/if/cfec_block_if.sv
-rtl/if/cfec_status_if.sv
 rtl/decoder/cfec_sched.sv
 rtl/checkers/cfec_sched_checker.sv
 formal/cfec_sched_harness.sv

@@ -29,6 +29,8 @@ package cfec_pkg;
   localparam int SEGMENTS = 8;  // segments per row
   localparam int SEG_BITS = N / SEGMENTS;
   localparam int WRITES_PER_BLOCK = N / ROWS_PER_WRITE;
+  // A three-core row can give one core four of its eight segments
+  localparam int BLOCK_COUNT_W = $clog2(N * N / 2 + 1);  // corrections of one block per core
 
   // Overhead word of 256 bits per core, one clock at full size
   localparam int OH_BITS = 256;

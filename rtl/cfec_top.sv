@@ -138,7 +138,6 @@ module cfec_top
       .cfg           (cfg),
       .drain         (drain),
       .block         (block),
-      .status        (status),
       .engine_decodes(engine_decodes),
       .flip_writes   (flip_writes)
   );

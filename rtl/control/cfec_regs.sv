@@ -153,7 +153,6 @@ module cfec_regs
   localparam int COUNTER_SLOTS = 25;
   localparam int COUNTER_INDEX_W = 5;
   localparam int COUNTER_W = 48;
-  localparam int CORRECTED_W = $clog2(WRITE_BITS + 1);
   localparam int DROPPED_W = 8;
   localparam int CORR_ONES = 0;
   localparam int CORR_ZEROS = 4;
@@ -353,7 +352,7 @@ module cfec_regs
 
   for (genvar core = 0; core < CORES; core++) begin : g_core_counters
     cfec_regs_counter #(
-        .INCREMENT_W(CORRECTED_W)
+        .INCREMENT_W(BLOCK_COUNT_W)
     ) u_ones (
         .clk           (clk),
         .presetn       (presetn),
@@ -364,7 +363,7 @@ module cfec_regs
     );
 
     cfec_regs_counter #(
-        .INCREMENT_W(CORRECTED_W)
+        .INCREMENT_W(BLOCK_COUNT_W)
     ) u_zeros (
         .clk           (clk),
         .presetn       (presetn),

@@ -5,13 +5,12 @@ module cfec_decoder
     input logic clk,
     input logic rst_n,
 
-           cfec_fill_if.sink                                 fill,
-           cfec_cfg_if.unit                                  cfg,
-           cfec_drain_if.source                              drain,
-           cfec_block_if.source                              block,
-           cfec_status_if.decoder                            status,
-    output logic                  [   $clog2(ENGINES+1)-1:0] engine_decodes,  // per clock
-    output logic                  [$clog2(FLIP_PORTS+1)-1:0] flip_writes      // per clock
+           cfec_fill_if.sink                               fill,
+           cfec_cfg_if.unit                                cfg,
+           cfec_drain_if.source                            drain,
+           cfec_block_if.source                            block,
+    output logic                [   $clog2(ENGINES+1)-1:0] engine_decodes,  // per clock
+    output logic                [$clog2(FLIP_PORTS+1)-1:0] flip_writes      // per clock
 );
 
   cfec_issue_if issue ();
@@ -40,7 +39,6 @@ module cfec_decoder
       .window_control   (window_control),
       .drain_first_group(drain_first_group),
       .block            (block),
-      .status           (status),
       .bank_clock_enable(bank_clock_enable)
   );
 

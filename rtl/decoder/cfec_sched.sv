@@ -13,7 +13,6 @@ module cfec_sched
     cfec_window_ctrl_if.scheduler window_control,
     input logic drain_first_group,  // row group 0 leaves the window
     cfec_block_if.source block,
-    cfec_status_if.decoder status,
     output logic [BANKS-1:0] bank_clock_enable
 );
 
@@ -288,8 +287,5 @@ module cfec_sched
   assign window_control.fill_slot = fill_block;
   assign window_control.drain_start = drain_start;
   assign window_control.drain_slot = drain_slot;
-
-  assign status.block_decoded = drain_start;
-  assign status.block_uncorrectable = drain_start && drain_flagged;
 
 endmodule

@@ -19,11 +19,11 @@ interface cfec_status_if;
   logic [TRIBS-1:0][7:0] ber_margin_count;  // values below BER_EDGE in that group
   logic [7:0] ber_sample_count;  // subset values per tributary in that group
 
-  // Decoder and drain
-  logic [CORES-1:0][$clog2(WRITE_BITS+1)-1:0] corrected_ones;  // per clock
-  logic [CORES-1:0][$clog2(WRITE_BITS+1)-1:0] corrected_zeros;
-  logic block_decoded;  // pulse per drained block
-  logic block_uncorrectable;  // pulse per drained flagged block
+  // Drain, one pulse per drained block with its corrections
+  logic [CORES-1:0][BLOCK_COUNT_W-1:0] corrected_ones;
+  logic [CORES-1:0][BLOCK_COUNT_W-1:0] corrected_zeros;
+  logic block_decoded;
+  logic block_uncorrectable;  // with block_decoded of a flagged block
 
   // Output
   logic frame_out;  // pulse per frame sent with tlast
@@ -35,8 +35,7 @@ interface cfec_status_if;
       output fault_entered, skew_overflow, resync, frame_boundary, noise_var, ber_sample_event,
       output ber_margin_count, ber_sample_count
   );
-  modport decoder(output block_decoded, block_uncorrectable);
-  modport drain(output corrected_ones, corrected_zeros);
+  modport drain(output corrected_ones, corrected_zeros, block_decoded, block_uncorrectable);
   modport output_stage(output frame_out, truncation, dropped_beats);
   modport control(
       input lane_locked, core_fault, id_alarm, core_id, deskew_synced, lock_lost, fault_entered,

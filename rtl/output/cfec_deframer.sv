@@ -1,4 +1,4 @@
-// Payload extraction of drained blocks into stream beats, with correction counts per core.
+// Payload extraction of drained blocks into stream beats, with correction counts per block.
 module cfec_deframer
   import cfec_pkg::*;
 (
@@ -341,9 +341,18 @@ module cfec_deframer
   end
 
   // CORRECTION COUNTS
-  // Popcounts per row and segment, then per core and row, then per core.
+  // Popcounts per row and segment, then per core and row, then per core and
+  // group, then per core and block.
   typedef logic [ROWS_PER_WRITE-1:0][SEGMENTS-1:0][SEGMENT_COUNT_W-1:0] segment_counts_t;
   typedef logic [CORES-1:0][ROWS_PER_WRITE-1:0][ROW_COUNT_W-1:0] row_counts_t;
+  typedef logic [CORES-1:0][COUNT_W-1:0] group_counts_t;
+  typedef logic [CORES-1:0][BLOCK_COUNT_W-1:0] block_counts_t;
+
+  typedef struct packed {
+    logic first;
+    logic last;
+    logic flagged;
+  } group_tag_t;
 
   function automatic logic [SEGMENT_COUNT_W-1:0] popcount(input logic [SEG_BITS-1:0] value);
     logic [SEGMENT_COUNT_W-1:0] total;
@@ -366,6 +375,7 @@ module cfec_deframer
   ))) : PHASE_W'(phase_sum);
 
   logic                          segment_valid;
+  group_tag_t                    segment_tag;
   logic                          segment_three_core;
   logic            [PHASE_W-1:0] segment_phase;
   segment_counts_t               segment_ones;
@@ -381,8 +391,9 @@ module cfec_deframer
 
   always_ff @(posedge clk) begin
     if (drain.valid) begin
+      segment_tag        <= '{first: group_first, last: group_last, flagged: current_flagged};
       segment_three_core <= current_three_core;
-      segment_phase <= current_phase;
+      segment_phase      <= current_phase;
       for (int row = 0; row < ROWS_PER_WRITE; row++) begin
         for (int segment = 0; segment < SEGMENTS; segment++) begin
           segment_ones[row][segment] <= popcount(
@@ -397,6 +408,7 @@ module cfec_deframer
   end
 
   logic        row_valid;
+  group_tag_t  row_tag;
   row_counts_t row_ones;
   row_counts_t row_zeros;
 
@@ -410,6 +422,7 @@ module cfec_deframer
 
   always_ff @(posedge clk) begin
     if (segment_valid) begin
+      row_tag <= segment_tag;
       for (int core = 0; core < CORES; core++) begin
         for (int row = 0; row < ROWS_PER_WRITE; row++) begin
           logic [ROW_COUNT_W-1:0] ones;
@@ -429,11 +442,22 @@ module cfec_deframer
     end
   end
 
+  logic          group_valid;
+  group_tag_t    group_tag;
+  group_counts_t group_ones;
+  group_counts_t group_zeros;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      status.corrected_ones  <= '0;
-      status.corrected_zeros <= '0;
+      group_valid <= 1'b0;
     end else begin
+      group_valid <= row_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_valid) begin
+      group_tag <= row_tag;
       for (int core = 0; core < CORES; core++) begin
         logic [COUNT_W-1:0] ones;
         logic [COUNT_W-1:0] zeros;
@@ -443,9 +467,51 @@ module cfec_deframer
           ones  = ones + COUNT_W'(row_ones[core][row]);
           zeros = zeros + COUNT_W'(row_zeros[core][row]);
         end
-        status.corrected_ones[core]  <= row_valid ? ones : '0;
-        status.corrected_zeros[core] <= row_valid ? zeros : '0;
+        group_ones[core]  <= ones;
+        group_zeros[core] <= zeros;
       end
+    end
+  end
+
+  // BLOCK TOTALS
+  // A block is reported once, with the sums of all its row groups, so that
+  // the counters never hold part of a block. A drain cut short by rst_n never
+  // reaches its last group and is not reported.
+  block_counts_t block_ones;
+  block_counts_t block_zeros;
+  block_counts_t total_ones;
+  block_counts_t total_zeros;
+  logic          block_done;
+
+  assign block_done = group_valid && group_tag.last;
+
+  always_comb begin
+    for (int core = 0; core < CORES; core++) begin
+      total_ones[core] = (group_tag.first ? BLOCK_COUNT_W'(0) : block_ones[core])
+          + BLOCK_COUNT_W'(group_ones[core]);
+      total_zeros[core] = (group_tag.first ? BLOCK_COUNT_W'(0) : block_zeros[core])
+          + BLOCK_COUNT_W'(group_zeros[core]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (group_valid) begin
+      block_ones  <= total_ones;
+      block_zeros <= total_zeros;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      status.block_decoded       <= 1'b0;
+      status.block_uncorrectable <= 1'b0;
+      status.corrected_ones      <= '0;
+      status.corrected_zeros     <= '0;
+    end else begin
+      status.block_decoded       <= block_done;
+      status.block_uncorrectable <= block_done && group_tag.flagged;
+      status.corrected_ones      <= block_done ? total_ones : '0;
+      status.corrected_zeros     <= block_done ? total_zeros : '0;
     end
   end
 

@@ -907,20 +907,15 @@ static void show_flip_intervals(void) {
   printf("       flip writes compared per interval at an output lag of %d clocks\n", best_lag);
 }
 
-int tb_finish(int decoded_pulses, int uncorrectable_pulses, int64_t engine_decodes,
-              int64_t flip_writes) {
+int tb_finish(int drain_starts, int64_t engine_decodes, int64_t flip_writes) {
   const cfec_activity_t *activity = cfec_decoder_activity(tb.model);
   int waiting = cfec_decoder_pending(tb.model);
   if (waiting) fail("%d drained blocks of the model never left the design", waiting);
   if (tb.have_expected) {
     fail("block %ld stopped after %d row groups", tb.expected.number, tb.next_group);
   }
-  if (tb.resets == 0 && decoded_pulses != tb.rtl_blocks) {
-    fail("%d block_decoded pulses for %ld blocks", decoded_pulses, tb.rtl_blocks);
-  }
-  if (tb.resets == 0 && uncorrectable_pulses != tb.rtl_flagged) {
-    fail("%d block_uncorrectable pulses for %ld flagged blocks", uncorrectable_pulses,
-         tb.rtl_flagged);
+  if (tb.resets == 0 && drain_starts != tb.rtl_blocks) {
+    fail("%d drain starts for %ld blocks", drain_starts, tb.rtl_blocks);
   }
   if (tb.w0_block >= 0 && !tb.w0_seen) {
     fail("block %ld did not leave W0 flagged by the W0 rule alone", tb.w0_block);

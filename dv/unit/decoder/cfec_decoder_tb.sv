@@ -51,8 +51,7 @@ module cfec_decoder_tb;
     input int row_group
   );
   import "DPI-C" function int tb_finish(
-    input int     decoded_pulses,
-    input int     uncorrectable_pulses,
+    input int     drain_starts,
     input longint engine_decodes,
     input longint flip_writes
   );
@@ -66,7 +65,6 @@ module cfec_decoder_tb;
   cfec_cfg_if cfg ();
   cfec_drain_if drain ();
   cfec_block_if block ();
-  cfec_status_if status ();
 
   cfec_decoder u_decoder (
       .clk           (clk),
@@ -75,7 +73,6 @@ module cfec_decoder_tb;
       .cfg           (cfg.unit),
       .drain         (drain.source),
       .block         (block.source),
-      .status        (status.decoder),
       .engine_decodes(engine_decodes),
       .flip_writes   (flip_writes)
   );
@@ -122,8 +119,7 @@ module cfec_decoder_tb;
   // MONITOR
   longint engine_decode_total;
   longint flip_write_total;
-  int decoded_pulses;
-  int uncorrectable_pulses;
+  int drain_starts;
   logic was_in_reset;
 
   function automatic int clock_count();
@@ -136,8 +132,7 @@ module cfec_decoder_tb;
     if (!rst_n) begin
       if (!was_in_reset) tb_reset();
       was_in_reset <= 1'b1;
-      decoded_pulses <= 0;
-      uncorrectable_pulses <= 0;
+      drain_starts <= 0;
       engine_decode_total <= 0;
       flip_write_total <= 0;
     end else begin
@@ -155,8 +150,7 @@ module cfec_decoder_tb;
 
       if (drain.valid) tb_drain(clock_count(), int'(drain.row_group), drain.bits, drain.flips);
 
-      decoded_pulses <= decoded_pulses + int'(status.block_decoded);
-      uncorrectable_pulses <= uncorrectable_pulses + int'(status.block_uncorrectable);
+      drain_starts <= drain_starts + int'(u_decoder.window_control.drain_start);
       engine_decode_total <= engine_decode_total + longint'(engine_decodes);
       flip_write_total <= flip_write_total + longint'(flip_writes);
       if (flip_writes != 0) tb_flip_writes(clock_count(), int'(flip_writes));
@@ -244,7 +238,7 @@ module cfec_decoder_tb;
     fill.valid <= 1'b0;
     repeat (DRAIN_WAIT) @(posedge clk);
 
-    errors = tb_finish(decoded_pulses, uncorrectable_pulses, engine_decode_total, flip_write_total);
+    errors = tb_finish(drain_starts, engine_decode_total, flip_write_total);
     if (errors != 0) $fatal(1, "decoder test failed with %0d errors", errors);
     $finish;
   end

@@ -32,7 +32,6 @@ module cfec_decoder_smoke_tb;
   cfec_cfg_if cfg ();
   cfec_drain_if drain ();
   cfec_block_if block ();
-  cfec_status_if status ();
 
   logic [$clog2(ENGINES+1)-1:0] engine_decodes;
   logic [$clog2(FLIP_PORTS+1)-1:0] flip_writes;
@@ -44,7 +43,6 @@ module cfec_decoder_smoke_tb;
       .cfg           (cfg),
       .drain         (drain),
       .block         (block),
-      .status        (status),
       .engine_decodes(engine_decodes),
       .flip_writes   (flip_writes)
   );
