@@ -534,7 +534,8 @@ zero-flag latency. At slot 13 the retiring store is checked for zero on its
 zero flag, which then shows every late commit, and it is cleared in the same
 slot. No commit addresses a store at or after its check. The drain of the
 leaving block starts in the clock after slot 13 and reads its flip states,
-whose last update landed at slot 10.
+whose last update landed at slot 10. The block is counted once its last row
+has drained (see Registers).
 
 A block is flagged uncorrectable when any of these holds:
 
@@ -1076,6 +1077,16 @@ period.
    * - 0x1C0
      - BER_SAMPLES, subset values counted per tributary
 
+A drained block is counted in one clock, a few clocks after its last row has
+drained. In that clock its corrected ones and zeros of every logical core are
+added to ``CORR_ONES[l]`` and ``CORR_ZEROS[l]``, the block is added to
+``BLOCKS_DECODED`` and, when it is flagged, to ``BLOCKS_UNCORRECTABLE``, and a
+flagged block raises UNCORRECTABLE. A snapshot therefore holds the corrections
+of exactly the blocks that its ``BLOCKS_DECODED`` counts since the last clear,
+as long as no counter has saturated. A block counted in the clock of a
+``SNAPSHOT_CLEAR`` falls whole into the new period. When ``rst_n`` falls
+before a block is counted, the block is never counted.
+
 Resets
 ------
 
@@ -1131,6 +1142,8 @@ Where requests meet
      - the load takes the old value, and the write lands in the shadow
    * - write-one-to-clear and a new event of one interrupt bit
      - the bit stays set
+   * - counter snapshot and an increment
+     - the snapshot holds the count before the increment
    * - counter snapshot-and-clear and an increment
      - the increment lands in the new period
    * - several updates of one syndrome entry (own, crossing, fill)
