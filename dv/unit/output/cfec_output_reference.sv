@@ -21,6 +21,12 @@ package cfec_output_reference;
     bit         three_core;
   } block_t;
 
+  typedef struct {
+    longint ones[CORES];
+    longint zeros[CORES];
+    bit     flagged;
+  } block_count_t;
+
   function automatic logic [TKEEP_W-1:0] keep_of(int bits);
     logic [TKEEP_W-1:0] keep;
     for (int index = 0; index < TKEEP_W; index++) keep[index] = 8 * index < bits;
@@ -38,18 +44,20 @@ package cfec_output_reference;
   // Frames are built from whole blocks. Beats the deframer must emit are
   // queued in order, and counts are kept as totals.
   class payload_model;
-    beat_t  expected                                              [                 $];
-    bit     frame_open;
-    int     blocks_in_frame;
-    bit     frame_bits                                            [FRAME_PAYLOAD_BITS];
-    bit     block_flagged                                         [  BLOCKS_PER_FRAME];
-    int     bits_in_frame;
-    int     beats_sent;  // beats of the open frame already queued
+    beat_t expected[$];
+    bit frame_open;
+    int blocks_in_frame;
+    bit frame_bits[FRAME_PAYLOAD_BITS];
+    bit block_flagged[BLOCKS_PER_FRAME];
+    int bits_in_frame;
+    int beats_sent;  // beats of the open frame already queued
     longint dropped_beats;
-    longint corrected_ones                                        [             CORES];
-    longint corrected_zeros                                       [             CORES];
+    longint corrected_ones[CORES];
+    longint corrected_zeros[CORES];
     longint frames;
     longint early_closes;
+
+    block_count_t counted[$];  // corrections of each block, in drain order
 
     function beat_t make_beat(int beat, int valid_bits);
       beat_t result;
@@ -80,6 +88,7 @@ package cfec_output_reference;
 
     function void add_block(block_t block);
       int position;
+      block_count_t count;
 
       if (block.frame_start) begin
         // A frame cut short is closed with the bits it holds
@@ -100,17 +109,23 @@ package cfec_output_reference;
       end
       position = frame_open ? blocks_in_frame : block.frame_block;
 
+      count.ones = '{default: 0};
+      count.zeros = '{default: 0};
+      count.flagged = block.flagged;
       for (int row = 0; row < N; row++) begin
         for (int column = 0; column < N; column++) begin
           if (block.flips[row][column]) begin
             if (block.bits[row][column]) begin
               corrected_ones[core_of(position, row, column, block.three_core)]++;
+              count.ones[core_of(position, row, column, block.three_core)]++;
             end else begin
               corrected_zeros[core_of(position, row, column, block.three_core)]++;
+              count.zeros[core_of(position, row, column, block.three_core)]++;
             end
           end
         end
       end
+      counted.push_back(count);
 
       if (!frame_open) begin
         // Beats whose last bit lies in this block

@@ -105,8 +105,36 @@ module cfec_output_tb;
         status_ones[core] += longint'(status.corrected_ones[core]);
         status_zeros[core] += longint'(status.corrected_zeros[core]);
       end
+      check_block_count();
     end
   end
+
+  // A block's corrections come in the clock that counts the block, and never
+  // in another clock
+  function automatic void check_block_count();
+    block_count_t want;
+    if (!status.block_decoded) begin
+      if (status.block_uncorrectable || status.corrected_ones != '0 || status.corrected_zeros != '0)
+        fail("corrections reported without a block");
+      return;
+    end
+    if (payload.counted.size() == 0) begin
+      fail("block_decoded with no block drained");
+      return;
+    end
+    want = payload.counted.pop_front();
+    if (status.block_uncorrectable != want.flagged) fail("block_uncorrectable differs");
+    for (int core = 0; core < CORES; core++) begin
+      longint ones;
+      longint zeros;
+      ones  = longint'(status.corrected_ones[core]);
+      zeros = longint'(status.corrected_zeros[core]);
+      if (ones != want.ones[core])
+        fail($sformatf("ones of core %0d: %0d, expected %0d", core, ones, want.ones[core]));
+      if (zeros != want.zeros[core])
+        fail($sformatf("zeros of core %0d: %0d, expected %0d", core, zeros, want.zeros[core]));
+    end
+  endfunction
 
   // OUTPUT STAGE CHECK
   // The stage reports its events one clock late, and presetn in that clock
@@ -396,6 +424,8 @@ module cfec_output_tb;
     if (payload.expected.size() != 0)
       fail($sformatf("%0d deframer beats never came", payload.expected.size()));
     if (fifo.queue.size() != 0) fail($sformatf("%0d port beats never came", fifo.queue.size()));
+    if (payload.counted.size() != 0)
+      fail($sformatf("%0d blocks never counted", payload.counted.size()));
     for (int core = 0; core < CORES; core++) begin
       if (status_ones[core] != payload.corrected_ones[core]) begin
         fail($sformatf(
