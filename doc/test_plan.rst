@@ -410,6 +410,10 @@ A counter is forced close to its largest value and then incremented past it.
    * - unmapped access, partial byte strobes, ``CTRL.RESYNC``
      - ``regs``
      - ``c_unmapped_access``, ``c_partial_strobe_write``, ``c_resync_write``
+   * - a block's corrections and its count in one clock, that clock meeting a
+       snapshot, a snapshot-and-clear or a saturated ``CORR`` counter
+     - ``regs``
+     - ``c_snapshot_with_block``
 
 Top level
 ---------

@@ -13,7 +13,9 @@ module cfec_cover_regs (
     input logic       apply_load,
     input logic [7:0] irq_clear,
     input logic [7:0] irq_event,
+    input logic       snapshot,
     input logic       snapshot_clear,
+    input logic       block_decoded,
     input logic       counter_event,
     input logic       resync_write
 );
@@ -31,6 +33,9 @@ module cfec_cover_regs (
 
   c_snapshot_clear_with_event :
   cover property (@(posedge clk) presetn && snapshot_clear && counter_event);
+
+  c_snapshot_with_block :
+  cover property (@(posedge clk) presetn && snapshot && !snapshot_clear && block_decoded);
 
   // ACCESSES
   c_unmapped_access :
@@ -58,7 +63,9 @@ bind cfec_regs cfec_cover_regs u_cover (
     .apply_load(apply_load),
     .irq_clear(irq_clear),
     .irq_event(irq_event),
+    .snapshot(snapshot),
     .snapshot_clear(snapshot_clear),
+    .block_decoded(status.block_decoded),
     .counter_event (|pulses || status.ber_sample_event || |status.corrected_ones
         || |status.corrected_zeros || |status.dropped_beats),
     .resync_write(write_ctrl && write_bits[1])

@@ -29,7 +29,10 @@ module cfec_regs_tb;
   localparam logic [11:0] ADDR_IRQ_RAW = 12'h080;
   localparam logic [11:0] ADDR_IRQ_EN = 12'h084;
   localparam logic [11:0] ADDR_IRQ_STATUS = 12'h088;
+  localparam logic [11:0] ADDR_CORR_ONES = 12'h100;
+  localparam logic [11:0] ADDR_CORR_ZEROS = 12'h120;
   localparam logic [11:0] ADDR_BLOCKS_DECODED = 12'h140;
+  localparam logic [11:0] ADDR_BLOCKS_UNCORRECTABLE = 12'h148;
   localparam logic [11:0] ADDR_DROPPED = 12'h168;
   localparam logic [11:0] ADDR_NOISE_VAR = 12'h200;
   localparam logic [31:0] CTRL_APPLY = 32'h1;
@@ -143,10 +146,109 @@ module cfec_regs_tb;
     value = longint'({high, low});
   endtask
 
+  // DECODER COUNTER REFERENCE
+  // A drained block adds its corrections, itself and its flag in one clock. A
+  // snapshot holds the counts from before its clock, and a clear starts the new
+  // period with the events of its own clock.
+  localparam longint COUNT_MAX = 64'h0000_FFFF_FFFF_FFFF;
+  localparam int BLOCK_MAX = N * N / 2;  // corrections of one core in one block
+  localparam longint NEAR_LIMIT = COUNT_MAX - 64'(BLOCK_MAX / 2);
+
+  typedef struct {
+    int ones[CORES];
+    int zeros[CORES];
+    bit flagged;
+  } block_report_t;
+
+  typedef struct {
+    longint ones[CORES];
+    longint zeros[CORES];
+    longint decoded;
+    longint uncorrectable;
+  } decoder_counts_t;
+
+  block_report_t   next_block;  // driven with the next "block" event
+  decoder_counts_t reference_counts;
+  decoder_counts_t reference_snapshot;
+
+  function automatic decoder_counts_t no_counts();
+    decoder_counts_t counts;
+    counts.ones = '{default: 0};
+    counts.zeros = '{default: 0};
+    counts.decoded = 0;
+    counts.uncorrectable = 0;
+    return counts;
+  endfunction
+
+  function automatic block_report_t no_block();
+    block_report_t report;
+    report.ones = '{default: 0};
+    report.zeros = '{default: 0};
+    report.flagged = 1'b0;
+    return report;
+  endfunction
+
+  function automatic longint saturated(input longint count, input longint increment);
+    return count + increment > COUNT_MAX ? COUNT_MAX : count + increment;
+  endfunction
+
+  function automatic void reference_clock(input bit block, input bit snapshot, input bit clear);
+    if (snapshot) reference_snapshot = reference_counts;
+    if (snapshot && clear) reference_counts = no_counts();
+    if (block) begin
+      for (int core = 0; core < CORES; core++) begin
+        reference_counts.ones[core] =
+            saturated(reference_counts.ones[core], longint'(next_block.ones[core]));
+        reference_counts.zeros[core] =
+            saturated(reference_counts.zeros[core], longint'(next_block.zeros[core]));
+      end
+      reference_counts.decoded = saturated(reference_counts.decoded, 1);
+      reference_counts.uncorrectable =
+          saturated(reference_counts.uncorrectable, longint'(next_block.flagged));
+    end
+  endfunction
+
+  function automatic void random_block(input bit flagged);
+    for (int core = 0; core < CORES; core++) begin
+      next_block.ones[core]  = $urandom_range(BLOCK_MAX);
+      next_block.zeros[core] = $urandom_range(BLOCK_MAX);
+    end
+    next_block.ones[$urandom_range(CORES-1)] = BLOCK_MAX;
+    next_block.flagged = flagged;
+  endfunction
+
+  function automatic void compare_count(input string name, input longint value,
+                                        input longint expected);
+    if (value != expected) fail($sformatf("%s is %0d, expected %0d", name, value, expected));
+  endfunction
+
+  task automatic compare_decoder_counters(input string what);
+    longint value;
+    read_counter(ADDR_BLOCKS_DECODED, value);
+    compare_count({what, ": BLOCKS_DECODED"}, value, reference_snapshot.decoded);
+    read_counter(ADDR_BLOCKS_UNCORRECTABLE, value);
+    compare_count({what, ": BLOCKS_UNCORRECTABLE"}, value, reference_snapshot.uncorrectable);
+    for (int core = 0; core < CORES; core++) begin
+      read_counter(ADDR_CORR_ONES + 12'(8 * core), value);
+      compare_count($sformatf("%s: CORR_ONES[%0d]", what, core), value,
+                    reference_snapshot.ones[core]);
+      read_counter(ADDR_CORR_ZEROS + 12'(8 * core), value);
+      compare_count($sformatf("%s: CORR_ZEROS[%0d]", what, core), value,
+                    reference_snapshot.zeros[core]);
+    end
+  endtask
+
   // Events are driven by the sequence itself, so that one process owns them
   task automatic set_event(input string event_name, input logic value);
     case (event_name)
-      "block": status.block_decoded <= value;
+      "block": begin
+        status.block_decoded <= value;
+        status.block_uncorrectable <= value && next_block.flagged;
+        for (int core = 0; core < CORES; core++) begin
+          status.corrected_ones[core]  <= value ? BLOCK_COUNT_W'(next_block.ones[core]) : '0;
+          status.corrected_zeros[core] <= value ? BLOCK_COUNT_W'(next_block.zeros[core]) : '0;
+        end
+      end
       "frame_boundary": status.frame_boundary <= value;
       "truncation": status.truncation <= value;
       default: ;
@@ -427,6 +529,68 @@ module cfec_regs_tb;
     if (value != 0) fail("clear left a count");
   endtask
 
+  task automatic check_block_counts();
+    logic [31:0] raw;
+    write_register(ADDR_CTRL, CTRL_SNAPSHOT_CLEAR);
+    write_register(ADDR_IRQ_STATUS, 32'hFF);
+    reference_counts   = no_counts();
+    reference_snapshot = no_counts();
+
+    // Blocks with their corrections, then a snapshot that meets one more
+    for (int block = 0; block < 6; block++) begin
+      random_block(block % 3 == 1);
+      pulse("block");
+      reference_clock(1'b1, 1'b0, 1'b0);
+    end
+    random_block(1'b0);
+    write_with_event(ADDR_CTRL, CTRL_SNAPSHOT, "block");
+    reference_clock(1'b1, 1'b1, 1'b0);
+    compare_decoder_counters("snapshot with a block in its clock");
+    write_register(ADDR_CTRL, CTRL_SNAPSHOT);
+    reference_clock(1'b0, 1'b1, 1'b0);
+    compare_decoder_counters("snapshot after that block");
+
+    // A flagged block in the clock of a snapshot-and-clear starts the new period
+    random_block(1'b1);
+    write_with_event(ADDR_CTRL, CTRL_SNAPSHOT_CLEAR, "block");
+    reference_clock(1'b1, 1'b1, 1'b1);
+    compare_decoder_counters("snapshot-and-clear with a block in its clock");
+    read_register(ADDR_IRQ_RAW, raw);
+    if (!raw[0]) fail("UNCORRECTABLE not raised by a flagged block");
+    write_register(ADDR_CTRL, CTRL_SNAPSHOT);
+    reference_clock(1'b0, 1'b1, 1'b0);
+    compare_decoder_counters("new period after a clear with a block");
+
+    // CORR counters saturate on their own while BLOCKS_DECODED goes on
+    force u_dut.g_core_counters[1].u_ones.count = 48'(NEAR_LIMIT);
+    force u_dut.g_core_counters[2].u_zeros.count = 48'(COUNT_MAX);
+    @(posedge clk);
+    release u_dut.g_core_counters[1].u_ones.count;
+    release u_dut.g_core_counters[2].u_zeros.count;
+    reference_counts.ones[1]  = NEAR_LIMIT;
+    reference_counts.zeros[2] = COUNT_MAX;
+    random_block(1'b0);
+    next_block.ones[1]  = BLOCK_MAX;
+    next_block.zeros[2] = 1;
+    pulse("block");
+    reference_clock(1'b1, 1'b0, 1'b0);
+    random_block(1'b1);
+    write_with_event(ADDR_CTRL, CTRL_SNAPSHOT, "block");
+    reference_clock(1'b1, 1'b1, 1'b0);
+    compare_decoder_counters("saturated counters");
+    random_block(1'b0);
+    write_with_event(ADDR_CTRL, CTRL_SNAPSHOT_CLEAR, "block");
+    reference_clock(1'b1, 1'b1, 1'b1);
+    compare_decoder_counters("saturated counters at a clear with a block");
+    write_register(ADDR_CTRL, CTRL_SNAPSHOT);
+    reference_clock(1'b0, 1'b1, 1'b0);
+    compare_decoder_counters("new period after saturation");
+
+    next_block = no_block();
+    write_register(ADDR_CTRL, CTRL_SNAPSHOT_CLEAR);
+    write_register(ADDR_IRQ_STATUS, 32'hFF);
+  endtask
+
   task automatic check_presetn();
     logic [31:0] data;
     logic error;
@@ -471,6 +635,7 @@ module cfec_regs_tb;
     pwdata = '0;
     pstrb = '0;
     pprot = '0;
+    next_block = no_block();
     status.block_decoded = 1'b0;
     status.frame_boundary = 1'b0;
     status.truncation = 1'b0;
@@ -502,6 +667,7 @@ module cfec_regs_tb;
     check_apply();
     check_interrupts();
     check_counters();
+    check_block_counts();
     check_presetn();
 
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
