@@ -119,7 +119,9 @@ gate:
 # Units of the reduced build that make pnr lays out one by one. The window and
 # the syndrome store are past 40,000 cells, so their slots, the crossbar, the
 # store's bypass and the window's RAM wrappers go alone.
+# Their fill, drain, lookup, decode and read logic is laid out in blocks of its own.
 PNR_TOPS ?= cfec_engine_bank cfec_window_slot cfec_window_xbar cfec_ram_1p cfec_ram_1r1w \
+	cfec_window_fill cfec_window_drain cfec_window_lookup cfec_synd_store_fill cfec_synd_store_decode cfec_synd_store_read \
 	cfec_synd_store_slot cfec_synd_store_bypass cfec_commit_arbiter cfec_sched cfec_combiner cfec_tracker cfec_aligner cfec_deskew \
 	cfec_interleaver cfec_deframer cfec_output_stage cfec_regs
 export PNR_TOPS

@@ -891,7 +891,8 @@ synth``. The reduced top is 557,556 cells (``make synth SYN_BUILD=reduced
 SYN_TOP=cfec_top``), so it is never laid out whole. A unit that repeats is
 laid out once and stands for its copies. The window and the syndrome store
 are past 40,000 cells on their own, so the window goes as its slot, its
-crossbar and its two RAM wrappers, and the store as its slot and its bypass.
+crossbar, its two RAM wrappers and its fill, drain and lookup blocks, and the
+store as its slot, its bypass and its fill, decode and read blocks.
 ``make pnr PNR_TOPS="<modules>"`` names the blocks.
 
 The commit arbiter is 45,582 cells in the reduced top, also past the
@@ -931,13 +932,15 @@ no smaller block for it. It has not been laid out.
      - ``cfec_window_slot`` (8 copies of 10,352), ``cfec_window_xbar`` (its
        ten selects are 8,800), ``cfec_ram_1p`` (8 hard-decision stripes of
        5,296) and ``cfec_ram_1r1w`` (the hold buffer, 10,989). The other
-       8,100 or so cells have no block.
+       8,100 or so cells are in ``cfec_window_fill``, ``cfec_window_drain``
+       and ``cfec_window_lookup``.
    * - Syndrome store
      - 1
      - 213,579
      - ``cfec_synd_store_slot`` (8 copies of 22,986) and
        ``cfec_synd_store_bypass`` (5 copies of 4,509). The other 7,146 cells
-       have no block.
+       are in ``cfec_synd_store_fill``, ``cfec_synd_store_decode`` and
+       ``cfec_synd_store_read``.
    * - Engine bank
      - 5
      - 7,476 each
@@ -977,9 +980,14 @@ the window uses whenever it is the top. A stripe of a hard-decision bank is 64
 words of N²/64 bits (64 by 16 at N = 32), and the hold buffer is 32 words of
 N²/16 bits (32 by 64). Eight stripes and the hold buffer make about 53,400 of
 the 61,449 cells that the slots and the crossbar's selects leave over. The
-rest is the window's own logic around them, which is not a module of its own.
-In the store, the fill contributions and the store decode are the store's own
-logic. Both need modules of their own to be laid out. The RAM wrappers are
+rest is the window's own logic, which is split into the fill stage
+(``cfec_window_fill``), the preload, hold buffer control and drain
+(``cfec_window_drain``) and the lookup selects with the marks registers
+(``cfec_window_lookup``). The store's own logic is split the same way into
+its fill contributions (``cfec_synd_store_fill``), its store and tile decode
+(``cfec_synd_store_decode``) and its bank selects with the read registers
+(``cfec_synd_store_read``). The window and the store themselves hold only
+instances and wiring. The RAM wrappers are
 also used by the deskew and the output stage in other shapes, which are laid
 out with those units.
 

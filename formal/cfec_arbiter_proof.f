@@ -10,6 +10,9 @@ rtl/if/cfec_candidate_if.sv
 rtl/decoder/cfec_synd_store_entry.sv
 rtl/decoder/cfec_synd_store_slot.sv
 rtl/decoder/cfec_synd_store_bypass.sv
+rtl/decoder/cfec_synd_store_fill.sv
+rtl/decoder/cfec_synd_store_decode.sv
+rtl/decoder/cfec_synd_store_read.sv
 rtl/decoder/cfec_synd_store.sv
 rtl/decoder/cfec_arbiter_popcount.sv
 rtl/decoder/cfec_arbiter_prefix_count.sv

@@ -31,10 +31,16 @@ rtl/decoder/cfec_window_select.sv
 rtl/decoder/cfec_window_flip_row.sv
 rtl/decoder/cfec_window_slot.sv
 rtl/decoder/cfec_window_xbar.sv
+rtl/decoder/cfec_window_fill.sv
+rtl/decoder/cfec_window_drain.sv
+rtl/decoder/cfec_window_lookup.sv
 rtl/decoder/cfec_window.sv
 rtl/decoder/cfec_synd_store_entry.sv
 rtl/decoder/cfec_synd_store_slot.sv
 rtl/decoder/cfec_synd_store_bypass.sv
+rtl/decoder/cfec_synd_store_fill.sv
+rtl/decoder/cfec_synd_store_decode.sv
+rtl/decoder/cfec_synd_store_read.sv
 rtl/decoder/cfec_synd_store.sv
 rtl/decoder/cfec_sched.sv
 rtl/decoder/cfec_arbiter_flip_decode.sv

@@ -37,6 +37,13 @@ store_tops := cfec_top cfec_decoder cfec_synd_store cfec_synd_store_slot
 window_tops := cfec_top cfec_decoder cfec_window cfec_window_slot
 export SYNTH_KEEP_MODULES = $(if $(filter $(store_tops),$(SYN_TOP)),cfec_synd_store_entry) \
 	$(if $(filter $(window_tops),$(SYN_TOP)),cfec_window_flip_row)
+
+# The own logic of the window and the store stays out of their wrappers in the
+# netlist, as the blocks that make pnr lays out alone.
+window_logic_tops := cfec_top cfec_decoder cfec_window
+store_logic_tops := cfec_top cfec_decoder cfec_synd_store
+SYNTH_KEEP_MODULES += $(if $(filter $(window_logic_tops),$(SYN_TOP)),cfec_window_fill cfec_window_drain cfec_window_lookup) \
+	$(if $(filter $(store_logic_tops),$(SYN_TOP)),cfec_synd_store_fill cfec_synd_store_decode cfec_synd_store_read)
 export ADDER_MAP_FILE =
 
 # The RAM wrappers go through the flow alone in the shapes the window gives

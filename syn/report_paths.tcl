@@ -33,9 +33,9 @@ set paths [list \
   "scheduler gating state" \
     [list -to [cells_named {u_decoder.u_sched/gated*}]] \
   "store read selects" \
-    [list -to [cells_named {u_decoder.u_store/read_syndromes*}]] \
+    [list -to [cells_named {u_decoder.u_store/u_read/read_syndromes*}]] \
   "store unit read selects" \
-    [list -to [cells_named {read_syndromes*}]] \
+    [list -to [concat [cells_named {read_syndromes*}] [cells_named {u_read/read_syndromes*}]]] \
   "store unit touched lookup" \
     [list -to [get_ports -quiet {*lookup_touched*}]] \
   "arbiter budget scan" \

@@ -13,6 +13,9 @@ TEST_SV := rtl/cfec_pkg.sv \
 	rtl/decoder/cfec_window_flip_row.sv \
 	rtl/decoder/cfec_window_slot.sv \
 	rtl/decoder/cfec_window_xbar.sv \
+	rtl/decoder/cfec_window_fill.sv \
+	rtl/decoder/cfec_window_drain.sv \
+	rtl/decoder/cfec_window_lookup.sv \
 	rtl/decoder/cfec_window.sv \
 	-f rtl/cfec_checkers.f \
 	dv/unit/window/window.vlt \
