@@ -932,15 +932,15 @@ no smaller block for it. It has not been laid out.
      - ``cfec_window_slot`` (8 copies of 10,352), ``cfec_window_xbar`` (its
        ten selects are 8,800), ``cfec_ram_1p`` (8 hard-decision stripes of
        5,296) and ``cfec_ram_1r1w`` (the hold buffer, 10,989). The other
-       8,100 or so cells are in ``cfec_window_fill``, ``cfec_window_drain``
-       and ``cfec_window_lookup``.
+       8,100 or so cells are in ``cfec_window_fill`` (595),
+       ``cfec_window_drain`` (1,094) and ``cfec_window_lookup`` (6,269).
    * - Syndrome store
      - 1
      - 213,579
      - ``cfec_synd_store_slot`` (8 copies of 22,986) and
        ``cfec_synd_store_bypass`` (5 copies of 4,509). The other 7,146 cells
-       are in ``cfec_synd_store_fill``, ``cfec_synd_store_decode`` and
-       ``cfec_synd_store_read``.
+       are in ``cfec_synd_store_fill`` (1,646), ``cfec_synd_store_decode``
+       (1,173) and ``cfec_synd_store_read`` (5,092).
    * - Engine bank
      - 5
      - 7,476 each
@@ -968,8 +968,9 @@ no smaller block for it. It has not been laid out.
      - ``cfec_regs``, whole
 
 The cell counts are from ``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``,
-except those of the output stage, which is flattened into the top, and the
-hold buffer. They and the macro counts are from the unit's own run, ``make
+except those of the output stage, which is flattened into the top, the
+hold buffer and the fill, drain, lookup, decode and read blocks of the window
+and the store. They and the macro counts are from the unit's own run, ``make
 synth SYN_BUILD=reduced SYN_TOP=<unit>``. The crossbar was 17,878 cells in an
 earlier reduced-top run, when it still carried the flips.
 
