@@ -121,7 +121,7 @@ module cfec_window
       .write_data   (hold_write_data)
   );
 
-  // LOOKUP SELECTS
+  // LOOKUPS AND MARKS
   logic [SLOTS-1:0][TILES-1:0] row_tile;
   logic [SLOTS-1:0][TILES-1:0] column_tile;
   logic [BANKS-1:0][SLOTS-1:0] newer_select;
