@@ -117,10 +117,12 @@ gate:
 
 # LAYOUT
 # Units of the reduced build that make pnr lays out one by one. The window, the
-# syndrome store and the commit arbiter are past 40,000 cells, so their slots,
-# the crossbar, the store's bypass, the window's RAM wrappers and the arbiter's
-# pipeline stages go alone.
+# syndrome store and the commit arbiter are past 40,000 cells, so the window
+# and the store go as their slots, the crossbar, the store's bypass, the
+# window's RAM wrappers and the blocks of their own logic, and the arbiter as
+# its pipeline stages.
 PNR_TOPS ?= cfec_engine_bank cfec_window_slot cfec_window_xbar cfec_ram_1p cfec_ram_1r1w \
+	cfec_window_fill cfec_window_drain cfec_window_lookup cfec_synd_store_fill cfec_synd_store_decode cfec_synd_store_read \
 	cfec_synd_store_slot cfec_synd_store_bypass cfec_arbiter_check_stage cfec_arbiter_budget_stage \
 	cfec_arbiter_select_stage cfec_sched cfec_combiner cfec_tracker cfec_aligner cfec_deskew \
 	cfec_interleaver cfec_deframer cfec_output_stage cfec_regs
