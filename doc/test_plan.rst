@@ -685,9 +685,7 @@ follow the model and the reference.
 The snapshot takes every counter in one clock, so a block's corrections and
 its uncorrectable count must be in the same snapshot as the block itself. The
 check has no slack, and a mismatch prints the model's sums one and two blocks
-back. The current design counts a block a few clocks before the corrections
-of its last rows, so the APB cases whose snapshots fall in that gap fail and
-stay known issues until that is fixed. ``+apb_probe`` takes snapshots one
+back. ``+apb_probe`` takes snapshots one
 after another and fails on every decoder counter that differs from the
 model's total at ``BLOCKS_DECODED``.
 

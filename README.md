@@ -199,6 +199,5 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Equal erased frames in the scoreboard | after an output truncation the scoreboard pairs the design's frames with the model's by whole frames in stream order. Inside a run of identical erased frames a lost or duplicated frame cannot be seen in the data, and only the comparison of `OUT_TRUNCATIONS` and `OUT_DROPPED_BEATS` at the end of a case catches it. After `rst_n` the first frame whose first beat matches is still taken. |
 | Design against the specification at some applies | three drawn mixes fail and are listed in `dv/tests.list`. After an apply back to 16QAM an aligner can take an alignment word that starts in the last word entered under QPSK, so its port locks a frame early (`top_mix13_n32`). When an apply stops a port whose frame at the load boundary was entered on a missed alignment word, the design substitutes that lane for the whole frame, where the specification serves the data clocks the port wrote before the load (`top_mix17_n32`, `top_mix18_n32`). Only the data of flagged beats and a few corrected-bit counts differ from the model, and every unflagged beat equals the transmitted payload. |
 | Deskew reference with a drawn threshold | `deskew_threshold_n128` draws the frame's `REL_THR` per scenario, which moves the random stream of the deskew testbench. In one scenario with a lane beyond the skew limit a frame then leaves one clock earlier after its read time than the frames before it, after a resynchronization where the other trials count an overflow. It has not been traced to the design or the reference. `deskew_n32` and `deskew_n128` keep their earlier stimulus and pass. |
-| Counters in one snapshot | the APB check of the top-level testbench allows the correction counters to lag `BLOCKS_DECODED` by up to two blocks, because in the design `BLOCKS_DECODED` can lead the correction counters by a few clocks, and the specification gives no relation between the two. |
 | Proof times on a small machine | `make formal` runs at most as many tasks as there are cores, each with a limit of 600 s, and a task that reaches it fails. At a load average of about 30 the store tasks took up to 549 s, so a busy two-core machine can still reach the limit. |
 | ID bound at the unsynchronized timer | the model checks core IDs only at synchronized frame decisions, so the ID bound at boundaries of the unsynchronized timer is checked only by `deskew_n32` and by the absence of `ID_ALARM` in `top_qpsk_gap_apply*_n32`. A stopped core's aligner starts in hunt when it is enabled again, in the design and the model, and six cases check that `ID_ALARM` stays clear when it is (`top_qpsk_core_count_return_n32`, `top_qam16_core_count_return_n32`, `top_qpsk_core_swap_noise_n32`, `top_qpsk_core_swap_id_n32`, `top_qam16_core_swap_skew_n32`, `top_qpsk_presetn_at_load_n32`). |
