@@ -118,16 +118,39 @@ module cfec_aligner
 
   // INPUT AND SEARCH WINDOW
   // Word 0 of the window is the candidate clock, the oldest one held. No
-  // match is taken before the window holds words received since reset.
+  // match is taken until every word in the window arrived after reset and
+  // after the last change of modulation or core count, so the hunt after an
+  // apply never starts in a word entered under the old settings.
   logic       [       FILL_W-1:0] fill_count;
+  logic                           qam_entered;
+  logic                           three_entered;
+  logic                           entered_changed;
   logic                           valid_1;
   logic                           stop_1;
   logic                           full_1;
+  logic                           changed_1;
   logic                           qam_1;
   logic                           three_1;
   soft_t      [    CORE_BITS-1:0] word_1;
   logic                           erased_1;
   hard_word_t [WINDOW_CLOCKS-1:0] search_window;
+
+  assign entered_changed = (soft_in.modulation == MOD_16QAM) != qam_entered
+      || soft_in.three_core != three_entered;
+
+  always_ff @(posedge gated_clk) begin
+    if (local_reset) begin
+      qam_entered   <= 1'b0;
+      three_entered <= 1'b0;
+      changed_1     <= 1'b0;
+    end else begin
+      if (soft_in.valid) begin
+        qam_entered   <= soft_in.modulation == MOD_16QAM;
+        three_entered <= soft_in.three_core;
+      end
+      changed_1 <= soft_in.valid && entered_changed;
+    end
+  end
 
   always_ff @(posedge gated_clk) begin
     if (local_reset) begin
@@ -139,7 +162,9 @@ module cfec_aligner
       valid_1 <= soft_in.valid;
       stop_1  <= !enable_line[COMBINER_DEPTH-1];
       full_1  <= fill_count == FILL_W'(WINDOW_CLOCKS - 1);
-      if (soft_in.valid && fill_count != FILL_W'(WINDOW_CLOCKS - 1)) begin
+      if (soft_in.valid && entered_changed) begin
+        fill_count <= FILL_W'(1);
+      end else if (soft_in.valid && fill_count != FILL_W'(WINDOW_CLOCKS - 1)) begin
         fill_count <= fill_count + 1'b1;
       end
     end
@@ -186,7 +211,7 @@ module cfec_aligner
     end else begin
       valid_2 <= valid_1;
       stop_2  <= stop_1;
-      full_2  <= full_1;
+      full_2  <= full_1 && !changed_1;
     end
   end
 
