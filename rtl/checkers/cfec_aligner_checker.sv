@@ -26,8 +26,18 @@ module cfec_aligner_checker
   logic frame_open = 1'b0;
   int   data_clocks = 0;
 
+  // The lane output trails the frame state by two clocks, and after a change
+  // of core count the last data clocks of the old frame are still on their
+  // way out, so the frame length follows the core count two clocks back.
+  localparam int LANE_DELAY = 2;
+  logic [LANE_DELAY-1:0] three_core_line = '0;
+  logic                  lane_three_core;
+
+  assign lane_three_core = three_core_line[LANE_DELAY-1];
+
   always @(posedge clk) begin
     started <= 1'b1;
+    three_core_line <= {three_core_line[LANE_DELAY-2:0], three_core};
     if (local_reset || lane_lock_lost) begin
       frame_open  <= 1'b0;
       data_clocks <= 0;
@@ -60,13 +70,13 @@ module cfec_aligner_checker
   a_whole_frames :
   assert property (@(posedge clk) disable iff (local_reset)
       started && lane_valid && lane_frame_start && frame_open |->
-      data_clocks == (three_core ? DATA_CLOCKS_3 : DATA_CLOCKS_4))
+      data_clocks == (lane_three_core ? DATA_CLOCKS_3 : DATA_CLOCKS_4))
   else $error("a frame ended after %0d data clocks", data_clocks);
 
   a_frame_length :
   assert property (@(posedge clk) disable iff (local_reset)
       started && lane_valid && !lane_frame_start |->
-      data_clocks < (three_core ? DATA_CLOCKS_3 : DATA_CLOCKS_4))
+      data_clocks < (lane_three_core ? DATA_CLOCKS_3 : DATA_CLOCKS_4))
   else $error("a frame ran past its data clocks");
 
   a_lock_lost_edge :
