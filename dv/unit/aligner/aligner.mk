@@ -17,5 +17,7 @@ TEST_SV := rtl/cfec_pkg.sv \
 	dv/unit/aligner/aligner.vlt \
 	dv/unit/aligner/cfec_aligner_reference.sv \
 	dv/unit/aligner/cfec_aligner_tb.sv
+# PLUSARGS adds testbench options, such as +apply
+TEST_PLUSARGS := $(PLUSARGS)
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../../verilator.mk

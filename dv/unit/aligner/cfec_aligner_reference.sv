@@ -73,6 +73,7 @@ package cfec_aligner_reference_pkg;
     int next_candidate;
     int lock_clock;  // candidate clock of the first lock since restart, or -1
     int unlock_words;  // words received at the last unlock, or -1
+    int hunt_from;  // first word under the current settings
 
     function new();
       window_clocks = OH_CLOCKS + 1;
@@ -98,6 +99,7 @@ package cfec_aligner_reference_pkg;
       lock_clock = -1;
       frame_matched = 0;
       unlock_words = -1;
+      hunt_from = 0;
       locks_lost = 0;
       frames_emitted = 0;
     endfunction
@@ -198,6 +200,14 @@ package cfec_aligner_reference_pkg;
       id_run = 0;
     endfunction
 
+    // Called before the first word under a new modulation or core count. Every
+    // candidate clock decided from then on reads the new settings.
+    function void change_settings(bit new_qam, bit new_three_core);
+      qam = new_qam;
+      three_core = new_three_core;
+      hunt_from = words.size();
+    endfunction
+
     // Candidate clock c is decided once clock c + window_clocks - 1 has arrived
     function void add_word(word_t word, bit word_erased);
       words.push_back(word);
@@ -211,6 +221,14 @@ package cfec_aligner_reference_pkg;
     function void decide(int clock);
       int frame_clocks;
       int lowest;
+      // The first word under new settings ends a lock and writes no data
+      // clock, and the hunt takes no alignment word that starts before it
+      if (clock < hunt_from) begin
+        if (state == LOCK) unlock();
+        state = HUNT;
+        return;
+      end
+
       frame_clocks = OH_CLOCKS + data_clocks(three_core);
       lowest = -1;
       for (int candidate = symbols_per_clock(qam) - 1; candidate >= 0; candidate--) begin

@@ -95,9 +95,10 @@ module cfec_aligner_tb;
     return marker;
   endfunction
 
-  // Overhead sign bits flip at flip_ppm per million, on top of the drawn errors
+  // Overhead sign bits flip at flip_ppm per million, on top of the drawn errors.
+  // An exact frame carries its alignment word and marker as sent.
   function automatic void add_frame(bit qam, bit three_core, int tolerance, int id, int count,
-                                    int flip_ppm);
+                                    int flip_ppm, bit exact = 1'b0);
     logic [63:0] alignment;
     logic [63:0] marker;
     int bits_per_symbol;
@@ -111,7 +112,7 @@ module cfec_aligner_tb;
 
     // Alignment word errors below, at and above the tolerance
     alignment = ALIGNMENT_WORD;
-    case (flip_ppm > 0 ? 19 : $urandom_range(
+    case (flip_ppm > 0 || exact ? 19 : $urandom_range(
         19
     ))
       0, 1: errors_wanted = $urandom_range(tolerance);
@@ -127,7 +128,7 @@ module cfec_aligner_tb;
     // Marker errors anywhere, in the ID columns, outside them, and two in one
     // ID column, which no check can see
     marker = make_marker(id, qam, three_core, count);
-    case (flip_ppm > 0 ? 19 : $urandom_range(
+    case (flip_ppm > 0 || exact ? 19 : $urandom_range(
         19
     ))
       0, 1: marker[$urandom_range(63)] ^= 1'b1;
@@ -574,6 +575,212 @@ module cfec_aligner_tb;
         reference.lock_count, segment, reference.frames_emitted, reference.locks_lost, cut_unlocks);
   endtask
 
+  // APPLY BOUNDARY
+  // The first frame under the new settings starts in the last word entered
+  // under the old ones, so its alignment word straddles the boundary. The
+  // aligner must skip it and lock on the frames that follow, which puts the
+  // first frame of the new stream that it emits at max(LOCK_CNT, 1) frames
+  // after the straddling one.
+  localparam int APPLY_RUNS = 16;
+  localparam int APPLY_OLD_FRAMES = 6;
+  localparam int APPLY_NEW_FRAMES = 7;
+  localparam int APPLY_GAP = 3;  // most idle clocks on each side of the boundary
+
+  typedef struct {
+    word_t bits;
+    bit qam;
+    bit three_core;
+  } entered_word_t;
+
+  entered_word_t entered[$];
+  int new_first_count;  // frame count of the straddling frame
+  int new_count_seen;  // first frame count of the new stream at the lane, or -1
+
+  function automatic void build_exact_stream(bit qam, bit three_core, int lead, int frames, int id,
+                                             int count);
+    stream.delete();
+    word_starts.delete();
+    repeat (lead) stream.push_back(random_symbol());
+    for (int frame = 0; frame < frames; frame++) begin
+      word_starts.push_back(stream.size());
+      add_frame(qam, three_core, 0, id, (count + frame) % 65536, 0, 1'b1);
+    end
+    while (stream.size() % symbols_per_clock(qam) != 0) stream.push_back(random_symbol());
+  endfunction
+
+  function automatic void enter_words(bit qam, bit three_core, int first, int last);
+    for (int clock = first; clock <= last; clock++) begin
+      entered.push_back('{bits: clock_word(qam, clock), qam: qam, three_core: three_core});
+    end
+  endfunction
+
+  // Symbol offset of the new stream's first alignment word in the last old
+  // word. Pick 0 leaves one of its symbols there and pick 1 as many as fit
+  // short of the whole word. Pick 3 puts the whole word there where a clock
+  // can hold it.
+  function automatic int straddle_offset(bit qam, int pick);
+    int span;
+    int lowest;
+    span   = symbols_per_clock(qam);
+    lowest = span > WORD_SYMBOLS - 1 ? span - WORD_SYMBOLS + 1 : 0;
+    if (pick == 0) return span - 1;
+    if (pick == 1) return lowest;
+    if (pick == 2 || span < WORD_SYMBOLS) return $urandom_range(span - 1, lowest);
+    return $urandom_range(span - WORD_SYMBOLS);
+  endfunction
+
+  task automatic check_apply_lane();
+    check_lane();
+    if (lane.valid && lane.frame_start && lane.count_valid && new_count_seen < 0
+        && 16'(lane.frame_count - 16'(new_first_count)) < 16'(APPLY_NEW_FRAMES)) begin
+      new_count_seen = lane.frame_count;
+    end
+  endtask
+
+  task automatic idle_clock();
+    @(negedge clk);
+    check_apply_lane();
+    soft_word.valid = 1'b0;
+    soft_word.soft_bits = {CORE_BITS{SOFT_W'($urandom)}};
+    soft_word.erased = $urandom_range(1);
+    cfg.modulation = $urandom_range(1) ? MOD_16QAM : MOD_QPSK;
+    cfg.three_core = $urandom_range(1);
+  endtask
+
+  // Runs cycle through QPSK to 16QAM, 16QAM to QPSK, a change of core count
+  // alone, and a change of both, and through the offset picks
+  task automatic apply_run(int index);
+    bit old_qam;
+    bit old_three;
+    bit new_qam;
+    bit new_three;
+    int offset;
+    int id;
+    int old_count;
+    int cut;
+    int boundary;
+    int wanted_count;
+    case (index % 4)
+      0: begin
+        old_qam   = 1'b0;
+        new_qam   = 1'b1;
+        old_three = $urandom_range(1);
+        new_three = old_three;
+      end
+      1: begin
+        old_qam   = 1'b1;
+        new_qam   = 1'b0;
+        old_three = $urandom_range(1);
+        new_three = old_three;
+      end
+      2: begin
+        old_qam   = $urandom_range(1);
+        new_qam   = old_qam;
+        old_three = $urandom_range(1);
+        new_three = !old_three;
+      end
+      default: begin
+        old_qam   = $urandom_range(1);
+        new_qam   = !old_qam;
+        old_three = $urandom_range(1);
+        new_three = !old_three;
+      end
+    endcase
+    offset = straddle_offset(new_qam, index / 4);
+
+    reference.restart();
+    reference.qam = old_qam;
+    reference.three_core = old_three;
+    reference.tolerance = $urandom_range(8);
+    reference.lock_count = $urandom_range(4);
+    reference.unlock_count = 1 + $urandom_range(3);
+    reference.id_persist = $urandom_range(4);
+    cfg.aw_tolerance = 6'(reference.tolerance);
+    cfg.lock_count = 4'(reference.lock_count);
+    cfg.unlock_count = 4'(reference.unlock_count);
+    cfg.id_persist = 4'(reference.id_persist);
+    id = $urandom_range(CORES - 1);
+    old_count = $urandom_range(65535);
+    new_first_count = (old_count + 32768) % 65536;
+    new_count_seen = -1;
+    locks_lost_seen = 0;
+
+    // Old frames cut inside the last one, and then the first word of the new
+    // stream entered under the old settings
+    entered.delete();
+    build_exact_stream(old_qam, old_three, $urandom_range(
+                       symbols_per_clock(old_qam) * (OH_CLOCKS + DATA_CLOCKS_4)), APPLY_OLD_FRAMES,
+                       id, old_count);
+    cut = word_starts[APPLY_OLD_FRAMES-1] / symbols_per_clock(old_qam) +
+        $urandom_range(OH_CLOCKS + data_clocks(old_three) - 2, 1);
+    enter_words(old_qam, old_three, 0, cut - 1);
+    build_exact_stream(new_qam, new_three, offset, APPLY_NEW_FRAMES, id, new_first_count);
+    entered.push_back('{bits: clock_word(new_qam, 0), qam: old_qam, three_core: old_three});
+    boundary = entered.size();
+    enter_words(new_qam, new_three, 1, stream.size() / symbols_per_clock(new_qam) - 1);
+
+    @(negedge clk);
+    check_apply_lane();
+    rst_n = 1'b0;
+    soft_word.valid = 1'b0;
+    repeat (RESTART_CYCLES) begin
+      @(negedge clk);
+      check_apply_lane();
+    end
+    reference.expected.delete();
+    rst_n = 1'b1;
+
+    // Idle clocks come anywhere, and in runs of up to APPLY_GAP next to the
+    // last old word and the first new one
+    for (int word = 0; word < entered.size(); word++) begin
+      int gaps;
+      if (word >= boundary - 1 && word <= boundary + 1) gaps = $urandom_range(APPLY_GAP);
+      else gaps = $urandom_range(99) < 20 ? 1 : 0;
+      repeat (gaps) idle_clock();
+
+      @(negedge clk);
+      check_apply_lane();
+      cfg.modulation = entered[word].qam ? MOD_16QAM : MOD_QPSK;
+      cfg.three_core = entered[word].three_core;
+      if (entered[word].qam != reference.qam || entered[word].three_core != reference.three_core)
+      begin
+        reference.change_settings(entered[word].qam, entered[word].three_core);
+      end
+      soft_word.valid = 1'b1;
+      soft_word.soft_bits = entered[word].bits;
+      soft_word.erased = $urandom_range(29) == 0;
+      reference.add_word(entered[word].bits, soft_word.erased);
+    end
+    repeat (SETTLE_CYCLES) idle_clock();
+
+    if (reference.expected.size() != 0) begin
+      fail($sformatf("apply run %0d: %0d data clocks never came", index, reference.expected.size()
+           ));
+    end
+    if (locks_lost_seen != reference.locks_lost) begin
+      fail($sformatf(
+           "apply run %0d: lock lost %0d times, expected %0d",
+           index,
+           locks_lost_seen,
+           reference.locks_lost
+           ));
+    end
+    wanted_count = (new_first_count + (reference.lock_count > 1 ? reference.lock_count : 1)) % 65536;
+    if (new_count_seen != wanted_count) begin
+      fail($sformatf(
+           "apply run %0d: first frame after the apply has count %0d, expected %0d",
+           index,
+           new_count_seen,
+           wanted_count
+           ));
+    end
+    $display(
+        "apply run %0d: %s %0d cores to %s %0d cores, offset %0d, lock %0d, first new frame %0d, %0d locks lost",
+        index, old_qam ? "16QAM" : "QPSK", old_three ? 3 : 4, new_qam ? "16QAM" : "QPSK",
+        new_three ? 3 : 4, offset, reference.lock_count, 16'(new_count_seen - new_first_count),
+        reference.locks_lost);
+  endtask
+
   initial begin
     errors = 0;
     words_checked = 0;
@@ -604,14 +811,18 @@ module cfec_aligner_tb;
     cfg.apply_pending = 1'b0;
     cfg.apply_load = 1'b0;
 
-    for (int index = 0; index < RUNS; index++) run(index);
-    for (int index = 0; index < RESET_RUNS; index++) reset_run(index);
-    threshold_frames   = 0;
-    threshold_accepted = 0;
-    for (int index = 0; index < THRESHOLD_RUNS; index++) threshold_run(index);
-    if (threshold_accepted != 0) begin
-      $display("core ID accepted after %.1f frames on average near the 16QAM threshold",
-               real'(threshold_frames) / threshold_accepted);
+    if ($test$plusargs("apply")) begin
+      for (int index = 0; index < APPLY_RUNS; index++) apply_run(index);
+    end else begin
+      for (int index = 0; index < RUNS; index++) run(index);
+      for (int index = 0; index < RESET_RUNS; index++) reset_run(index);
+      threshold_frames   = 0;
+      threshold_accepted = 0;
+      for (int index = 0; index < THRESHOLD_RUNS; index++) threshold_run(index);
+      if (threshold_accepted != 0) begin
+        $display("core ID accepted after %.1f frames on average near the 16QAM threshold",
+                 real'(threshold_frames) / threshold_accepted);
+      end
     end
 
     $display("aligner test: %0d data clocks and %0d frames checked, %0d errors", words_checked,
