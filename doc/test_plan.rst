@@ -161,6 +161,17 @@ Framed random traffic goes through one aligner with alignment words below, at
 and above ``AW_TOL`` errors, corrupted lane markers and slips of a few
 symbols. Alternate runs restart through ``rst_n`` and through the core enable.
 
+With ``+apply`` the testbench changes the modulation, the core count or both
+in mid-frame, with up to three idle clocks on each side of the boundary. The
+first frame of the new stream starts in the last word entered under the old
+settings, and its alignment word has one symbol there, as many as fit short of
+the whole word, or all of them. The reference hunts only from the first word
+under the new settings. Each run also checks the count of the first frame the
+lane emits after the apply, which must be the ``LOCK_CNT``-th frame after the
+straddling one (the first for a count of 0 or 1). At N = 128 the search window
+holds two words, so the word before the boundary is a candidate only in the
+clock of the change, and only ``aligner_apply_n32`` can show an early take.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 25 35
@@ -186,8 +197,14 @@ symbols. Alternate runs restart through ``rst_n`` and through the core enable.
      - ``aligner_n32``, ``aligner_n128``
      - ``c_lock_qam``, ``c_lock_three_core``
    * - modulation or core count change sends a locked lane to hunt
-     - top modulation-change case
+     - top modulation-change case, ``aligner_apply_n32``,
+       ``aligner_apply_n128``
      - ``c_settings_change_in_lock``
+   * - the hunt after an apply skips an alignment word that starts in the last
+       word under the old settings, in both directions and at a core-count
+       change, and takes the next one
+     - ``aligner_apply_n32``, ``aligner_apply_n128``, ``top_mix13_n32``
+     -
 
 Deskew and lane reorder
 ^^^^^^^^^^^^^^^^^^^^^^^

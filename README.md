@@ -86,7 +86,7 @@ notes.
 | Ports: 128 complex samples of 8-bit I and Q per core, an enhancement factor per tributary and block, a 1,024-bit AXI4-Stream with `tlast` per frame and `tuser` flags, 32-bit APB4 | built as in Top-level ports of the interface specification | `make test` (every top-level case) |
 | LLR combiner, QPSK and 16QAM max-log demapping, 3-bit soft bits, erasures | built, unit tested, top level in both modulations. Soft bits leave 2 clocks after the sample ports, with no sample delay line. | `make test` (`combiner_n32`, `combiner_n128`, `combiner_numpy`, `top_qam16_noisy_n128`) |
 | Channel-quality tracker, EWMA, enhancement-factor correction, core fault with hysteresis, pre-FEC BER estimate | built, unit tested. The factor strobed with a group sets the thresholds of the next group, and a fault in a group that a held set skipped is still erased. | `make test` (`combiner_n32`, `combiner_n128`, `top_qpsk_factor_swing_n32`, `top_qpsk_fault_short_group_n32`) |
-| Frame aligner, lock and unlock hysteresis, core ID and frame count, one overhead clock in 97 (1.0%) | built, unit tested. Core IDs come only from markers whose alignment word matched and whose ID field checks, so they are found with the default settings at the 16QAM threshold. | `make test` (`aligner_n32`, `aligner_n128`, `top_qam16_core_id_n32`, `model_core_id_qam16_n128`) |
+| Frame aligner, lock and unlock hysteresis, core ID and frame count, one overhead clock in 97 (1.0%) | built, unit tested. Core IDs come only from markers whose alignment word matched and whose ID field checks, so they are found with the default settings at the 16QAM threshold. | `make test` (`aligner_n32`, `aligner_n128`, `aligner_apply_n32`, `top_qam16_core_id_n32`, `model_core_id_qam16_n128`) |
 | Deskew of 2,048 DP symbols (32 clocks in QPSK, 64 in 16QAM), remap, substitution, resynchronization rules | built, unit tested, top level with swap, slip and maximum skew. Every resynchronization is reported to the decoder, which flushes the window. | `make test` (`deskew_n32`, `deskew_n128`, `top_qpsk_skew_limit_n128`, `top_qpsk_swap_slip_n128`) |
 | Cross-core interleaver, four and three cores | built, unit tested, top level with three cores | `make test` (`interleaver_n32`, `interleaver_n128`, `top_qpsk_three_core_n32`, `top_qam16_three_core_n32`) |
 | Window memory, 8 slots of 3 bits a position (393,216 bits at N = 128) | built, unit tested | `make test` (`window_n32`, `window_n128`) |
