@@ -633,7 +633,9 @@ reaches:
   on its first match, with a core that dies for two frames.
 - ``top_qpsk_margin_clamp_n32`` clamps a ``READ_MARGIN`` of 200 to 48.
 - ``top_mix7_n32`` to ``top_mix9_n32`` draw from seeds of their own.
-- ``top_mix13_n32``, ``top_mix17_n32`` and ``top_mix18_n32`` are the draws of
+- ``top_mix13_n32`` applies back to 16QAM while an alignment word starts in
+  the last word that port 3 entered under QPSK.
+- ``top_mix17_n32`` and ``top_mix18_n32`` are the draws of
   mixes 11 to 34 that fail. Each leaves a frame at or after an apply's
   boundary with flagged data that differs from the model. The differences are
   traced to the design (the reasons in ``dv/tests.list``), and the cases stay
