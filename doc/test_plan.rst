@@ -200,9 +200,10 @@ software requests, the latency-bound rule, three cores, gaps in the line and
 a reset in traffic. Every output clock must carry the frame's ``REL_THR``,
 which cycles through its four values by scenario. With ``+random_threshold``
 (``deskew_threshold_n128``) it is drawn instead, which moves the random stream
-of every later scenario. That case fails in one scenario with a lane beyond
-the limit, where a frame leaves one clock earlier after its read time than the
-frames before it, and it stays a known issue until this is traced.
+of every later scenario. The latency of a frame is counted in valid clocks up
+to its first read and in clocks after it, because the output registers run on
+every clock and a frame read just before the line stops leaves in the idle
+clocks.
 
 .. list-table::
    :header-rows: 1

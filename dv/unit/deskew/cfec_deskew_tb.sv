@@ -134,7 +134,7 @@ module cfec_deskew_tb;
     logic [CORES-1:0] erased;
     logic [CORES-1:0] substituted;
     soft_t [CORES-1:0][CORE_BITS-1:0] soft_bits;
-    int valid_clock;
+    int cycle;
   } beat_t;
 
   beat_t observed[$];
@@ -165,6 +165,7 @@ module cfec_deskew_tb;
   bit [CORES-1:0] id_valid_before;
   int id_before[CORES];
   int valid_clock;
+  int valid_cycle[int];  // clock cycle of each valid clock of the scenario
 
   function automatic int age_of(input run_t run, input int now);
     int age;
@@ -420,6 +421,7 @@ module cfec_deskew_tb;
     int starting_count[CORES];
     bit [CORES-1:0] writing;
 
+    valid_cycle[valid_clock] = cycle;
     apply_lock_events();
     if (resync_times.size() > 0 && resync_times[0] == valid_clock) begin
       void'(resync_times.pop_front());
@@ -557,7 +559,7 @@ module cfec_deskew_tb;
         beat.erased = deskewed.erased;
         beat.substituted = deskewed.substituted;
         beat.soft_bits = deskewed.soft_bits;
-        beat.valid_clock = valid_clock;
+        beat.cycle = cycle;
         observed.push_back(beat);
       end
     end
@@ -603,13 +605,20 @@ module cfec_deskew_tb;
                beat.rel_threshold
                ));
         end
+        // The reads run on valid clocks and the output registers on every
+        // clock, so the latency counts valid clocks up to the first read and
+        // clocks after it. A frame read just before the line stops leaves
+        // in the idle clocks that follow.
         if (data_clock == 0 && fixed_timing) begin
-          if (latency < 0) latency = beat.valid_clock - frame.read_time;
-          else if (beat.valid_clock - frame.read_time != latency) begin
+          int frame_latency;
+          frame_latency = DECISION_CLOCKS + beat.cycle
+              - valid_cycle[frame.read_time + DECISION_CLOCKS];
+          if (latency < 0) latency = frame_latency;
+          else if (frame_latency != latency) begin
             fail($sformatf(
                  "frame %0d: latency %0d after its read time, earlier %0d",
                  frame_number,
-                 beat.valid_clock - frame.read_time,
+                 frame_latency,
                  latency
                  ));
           end
@@ -752,6 +761,7 @@ module cfec_deskew_tb;
     frame_beats = 0;
     reported = 1'b0;
     valid_clock = 0;
+    valid_cycle.delete();
     latency = -1;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
