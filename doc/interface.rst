@@ -835,8 +835,10 @@ The deskew counts time in valid clocks. These rules fix the edges:
 - ``RESYNCS`` does not count the first synchronization after ``rst_n``.
 - At the frame boundary where an apply loads, the read side decides that frame
   with the old settings and lane states, and times and reads it with the old
-  frame length and core count. The new settings govern the frames from the
-  next boundary on. ``REL_THR`` is such a frame setting, so it marks the bits
+  frame length and core count. Idle clocks between the boundary and the read
+  time do not change this, also for a lane whose core the apply stops. The
+  new settings govern the frames from the next boundary on. ``REL_THR`` is
+  such a frame setting, so it marks the bits
   of the frames read from the boundary after the load on, and the frame read
   at the load boundary keeps the old value. The change of modulation or core
   count then sends the aligners to hunt, and the data clocks they no longer

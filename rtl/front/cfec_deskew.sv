@@ -69,6 +69,26 @@ module cfec_deskew
     end
   end
 
+  // STOP BEFORE A READ TIME
+  // A stopped core leaves lock about 8 clocks after the load, and idle clocks
+  // can put that before the read time of the frame decided at the load
+  // boundary. Its lane keeps the lock over those idle clocks, so the frame
+  // is served the data clocks the lane wrote before it stopped.
+  logic read_pending;
+  logic [CORES-1:0] stop_hold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_pending <= 1'b0;
+    end else if (frame_boundary) begin
+      read_pending <= 1'b1;
+    end else if (tick) begin
+      read_pending <= 1'b0;
+    end
+  end
+
+  assign stop_hold = read_pending && !tick ? ~cfg.core_enable : '0;
+
   // WRITE SIDES
   logic [CORES-1:0] read_enable;
   logic [CORES-1:0][ADDRESS_W-1:0] read_address;
@@ -100,6 +120,7 @@ module cfec_deskew
         .rst_n           (rst_n),
         .enable          (lane_enable[physical]),
         .tick            (tick),
+        .hold            (stop_hold[physical]),
         .lane            (lanes[physical]),
         .read_enable     (read_enable[physical]),
         .read_address    (read_address[physical]),

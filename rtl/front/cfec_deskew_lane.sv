@@ -12,6 +12,7 @@ module cfec_deskew_lane
     input logic rst_n,
     input logic enable,  // CORE_EN bit of this physical core
     input logic tick,    // valid input clock at the lane inputs, registered like them
+    input logic hold,    // keep the lock of a stopped core until the read time
 
     cfec_lane_if.sink lane,
 
@@ -75,7 +76,9 @@ module cfec_deskew_lane
       if (lane.valid && lane.frame_start) begin
         start_count <= lane.frame_count;
       end
-      locked <= lane.locked && lane.count_valid && enable;
+      if (!hold) begin
+        locked <= lane.locked && lane.count_valid && enable;
+      end
       core_id_valid <= lane.core_id_valid && lane.locked && lane.count_valid && enable;
       core_id <= lane.core_id;
     end

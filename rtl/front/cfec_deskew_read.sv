@@ -334,6 +334,38 @@ module cfec_deskew_read
     end
   end
 
+  // MAP AT THE BOUNDARY
+  // An apply that stops a core takes its lane out of the map one clock after
+  // the load. The frame at that boundary keeps the map of the clock after the
+  // boundary, so idle clocks before its read time cannot drop the lane.
+  logic after_boundary;
+  logic [CORES-1:0] held_physical_mapped;
+  logic [CORES-1:0] held_logical_mapped;
+  logic [CORES-1:0][1:0] held_logical_source;
+  logic [CORES-1:0] decision_physical_mapped;
+  logic [CORES-1:0] decision_logical_mapped;
+  logic [CORES-1:0][1:0] decision_logical_source;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      after_boundary <= 1'b0;
+      held_physical_mapped <= '0;
+      held_logical_mapped <= '0;
+      held_logical_source <= '0;
+    end else begin
+      after_boundary <= frame_boundary;
+      if (after_boundary) begin
+        held_physical_mapped <= physical_mapped;
+        held_logical_mapped  <= logical_mapped;
+        held_logical_source  <= logical_source;
+      end
+    end
+  end
+
+  assign decision_physical_mapped = after_boundary ? physical_mapped : held_physical_mapped;
+  assign decision_logical_mapped  = after_boundary ? logical_mapped : held_logical_mapped;
+  assign decision_logical_source  = after_boundary ? logical_source : held_logical_source;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s0_valid <= 1'b0;
@@ -385,9 +417,9 @@ module cfec_deskew_read
       end
       if (frame_tick) begin
         s0_enable <= boundary_enable;
-        s0_physical_mapped <= physical_mapped;
-        s0_logical_mapped <= logical_mapped;
-        s0_logical_source <= logical_source;
+        s0_physical_mapped <= decision_physical_mapped;
+        s0_logical_mapped <= decision_logical_mapped;
+        s0_logical_source <= decision_logical_source;
       end
     end
   end
