@@ -196,14 +196,15 @@ The deskew testbench runs named scenarios: zero skew, random skews within the
 limit in both modulations, one lane beyond the limit, a lane locking a frame
 late at the limit, a slip of the latest lane at the limit with rejoins at the
 old and at an earlier skew, swapped and duplicate IDs, all lanes lost,
-software requests, the latency-bound rule, three cores, gaps in the line and
-a reset in traffic. Every output clock must carry the frame's ``REL_THR``,
-which cycles through its four values by scenario. With ``+random_threshold``
-(``deskew_threshold_n128``) it is drawn instead, which moves the random stream
-of every later scenario. The latency of a frame is counted in valid clocks up
-to its first read and in clocks after it, because the output registers run on
-every clock and a frame read just before the line stops leaves in the idle
-clocks.
+software requests, the latency-bound rule, three cores, gaps in the line, a
+reset in traffic, and a core stopped by an apply at a frame boundary with 0,
+1, 2 or 9 idle clocks before the read time. Every output clock must carry
+the frame's ``REL_THR``, which cycles through its four values by scenario.
+With ``+random_threshold`` (``deskew_threshold_n128``) it is drawn instead,
+which moves the random stream of every later scenario. The latency of a
+frame is counted in valid clocks up to its first read and in clocks after it,
+because the output registers run on every clock and a frame read just before
+the line stops leaves in the idle clocks.
 
 .. list-table::
    :header-rows: 1
@@ -617,11 +618,13 @@ reaches:
   on its first match, with a core that dies for two frames.
 - ``top_qpsk_margin_clamp_n32`` clamps a ``READ_MARGIN`` of 200 to 48.
 - ``top_mix7_n32`` to ``top_mix9_n32`` draw from seeds of their own.
-- ``top_mix13_n32``, ``top_mix17_n32`` and ``top_mix18_n32`` are the draws of
-  mixes 11 to 34 that fail. Each leaves a frame at or after an apply's
-  boundary with flagged data that differs from the model. The differences are
-  traced to the design (the reasons in ``dv/tests.list``), and the cases stay
-  known issues until it is fixed.
+- ``top_mix13_n32`` is the draw of mixes 11 to 34 that fails. It leaves a
+  frame at or after an apply's boundary with flagged data that differs from the
+  model. The difference is traced to the design (the reason in
+  ``dv/tests.list``), and the case stays a known issue until it is fixed.
+- ``top_mix17_n32`` and ``top_mix18_n32`` stop a port with an apply whose
+  boundary is followed by an idle clock before the read time, so the frame
+  read there must still take the stopped port's data clocks.
 - ``top_qpsk_apb_traffic_n32`` applies new values of every CFG field but
   ``MOD``, ``CORE_EN`` and ``REL_THR`` under traffic, after clearing
   ``APPLY_DONE``.

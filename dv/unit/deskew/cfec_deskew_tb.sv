@@ -91,6 +91,7 @@ module cfec_deskew_tb;
   int reported_id[CORES];
   int id_delay[CORES];  // valid clocks from lock to an accepted ID
   int lock_time[CORES];  // valid clock of the last lock, or -1
+  int stop_until[CORES];  // last clock cycle whose word a stopped lane still writes
   bit lane_locked[CORES];
   bit count_known[CORES];  // a right marker check since lock
   int count_delay[CORES];  // valid clocks from lock to the first right check
@@ -164,6 +165,7 @@ module cfec_deskew_tb;
   int model_overflows;
   bit [CORES-1:0] id_valid_before;
   int id_before[CORES];
+  logic [CORES-1:0] enable_before;  // CORE_EN at the valid clock before
   int valid_clock;
   int valid_cycle[int];  // clock cycle of each valid clock of the scenario
 
@@ -202,7 +204,7 @@ module cfec_deskew_tb;
 
     // ID map as it stood one valid clock earlier
     for (int lane = 0; lane < CORES; lane++) begin
-      alarm[lane] = id_valid_before[lane] && id_before[lane] >= $countones(cfg.core_enable);
+      alarm[lane] = id_valid_before[lane] && id_before[lane] >= $countones(enable_before);
       for (int other = 0; other < CORES; other++) begin
         if (other != lane && id_valid_before[lane] && id_valid_before[other]
             && id_before[lane] == id_before[other]) begin
@@ -225,7 +227,7 @@ module cfec_deskew_tb;
     largest = 0;
     for (int lane = 0; lane < CORES; lane++) begin
       bit enabled_locked;
-      enabled_locked = lane_locked[lane] && count_known[lane] && cfg.core_enable[lane];
+      enabled_locked = lane_locked[lane] && count_known[lane] && enable_before[lane];
       // Only a lane that wrote the start one frame behind the read count in
       // its current lock takes part in the spread, the late rule and the overflow
       known[lane] = 1'b0;
@@ -278,7 +280,7 @@ module cfec_deskew_tb;
     all_usable  = 1'b1;
     all_early   = 1'b1;
     for (int lane = 0; lane < CORES; lane++) begin
-      if (cfg.core_enable[lane]) begin
+      if (enable_before[lane]) begin
         any_enabled = 1'b1;
         if (!usable[lane]) all_usable = 1'b0;
         if (!early[lane]) all_early = 1'b0;
@@ -436,6 +438,8 @@ module cfec_deskew_tb;
       int frame;
       int position;
       bit emit;
+      bit enabled;
+      enabled = cfg.core_enable[lane] || cycle <= stop_until[lane];
       offset = valid_clock - FRAME_OFFSET - skew[lane];
       frame = offset >= 0 ? offset / frame_clocks : -((-offset + frame_clocks - 1) / frame_clocks);
       position = offset - frame * frame_clocks;
@@ -444,9 +448,9 @@ module cfec_deskew_tb;
       if (emit && position == 0 && valid_clock - lock_time[lane] >= count_delay[lane]) begin
         count_known[lane] = 1'b1;
       end
-      starting[lane] = emit && position == 0 && cfg.core_enable[lane] && count_known[lane];
+      starting[lane] = emit && position == 0 && enabled && count_known[lane];
       starting_count[lane] = (frame + count_base) & 32'hFFFF;
-      writing[lane] = emit && cfg.core_enable[lane] && count_known[lane];
+      writing[lane] = emit && enabled && count_known[lane];
       lanes_valid[lane] = emit;
       lanes_start[lane] = emit && position == 0;
       lanes_count[lane] = 16'((frame + count_base) & 32'hFFFF);
@@ -468,7 +472,8 @@ module cfec_deskew_tb;
     // Writes of this clock, then the map the next clock will see
     for (int lane = 0; lane < CORES; lane++) begin
       bit locked_enabled;
-      locked_enabled = lane_locked[lane] && count_known[lane] && cfg.core_enable[lane];
+      locked_enabled = lane_locked[lane] && count_known[lane]
+          && (cfg.core_enable[lane] || cycle <= stop_until[lane]);
       if (starting[lane]) begin
         run_t run;
         run = new();
@@ -492,9 +497,10 @@ module cfec_deskew_tb;
         previous[lane] = null;
         lock_starts[lane] = 0;
       end
-      id_valid_before[lane] = lanes_id_valid[lane] && locked_enabled;
+      id_valid_before[lane] = lanes_id_valid[lane] && locked_enabled && cfg.core_enable[lane];
       id_before[lane] = reported_id[lane];
     end
+    enable_before = cfg.core_enable;
   endtask
 
   logic [CORES-1:0] lanes_valid;
@@ -732,7 +738,9 @@ module cfec_deskew_tb;
       lock_starts[lane] = 0;
       id_valid_before[lane] = 1'b0;
       id_before[lane] = 0;
+      stop_until[lane] = -1;
     end
+    enable_before = enable;
     lock_event_time.delete();
     lock_event_lane.delete();
     lock_event_level.delete();
@@ -804,6 +812,35 @@ module cfec_deskew_tb;
     $display("%s %s: %0d frames, %0d resyncs, %0d overflows",
              errors == errors_before ? "ok  " : "FAIL", name, expected_frames.size(),
              model_resyncs, model_overflows);
+  endtask
+
+  // CORE STOPPED AT A BOUNDARY
+  // The apply loads in the clock after the valid clock that ends a frame.
+  // The lane still writes the words that entered the sample ports up to the
+  // load, which reach it in the 8 clocks after the boundary word, and the
+  // frame read next is decided with the lanes as they stood at the boundary.
+  task automatic stop_at_boundary(input int after, input int lane, input int idle_clocks);
+    int boundary_cycle;
+    line_valid = 1'b1;
+    do begin
+      valid_clock++;
+      drive_valid_clock();
+      boundary_cycle = cycle;
+      @(negedge clk);
+    end while (valid_clock < after || model_state != M_RUN || model_position != 0);
+    stop_until[lane] = boundary_cycle + 8;
+
+    for (int clock = 0; clock < idle_clocks || clock < 2; clock++) begin
+      if (clock == 1) cfg.core_enable[lane] = 1'b0;
+      if (clock < idle_clocks) begin
+        line_valid = 1'b0;
+      end else begin
+        line_valid = 1'b1;
+        valid_clock++;
+        drive_valid_clock();
+      end
+      @(negedge clk);
+    end
   endtask
 
   // CORE-COUNT APPLY BEFORE SYNCHRONIZATION
@@ -1006,6 +1043,22 @@ module cfec_deskew_tb;
     finish_scenario("after a reset in traffic", 1'b1);
 
     count_change_scenarios();
+
+    // A core stopped by an apply at a frame boundary, with idle clocks
+    // between the boundary and the read time. Nine idle clocks let the
+    // stopped lane's own enable fall before the read time.
+    for (int trial = 0; trial < 4; trial++) begin
+      int idle;
+      idle = trial < 3 ? trial : 9;
+      start_scenario(MOD_QPSK, 4'b1111, 4, 4, 0);
+      source_core = '{3, 1, 2, 0};
+      reported_id = '{3, 1, 2, 0};
+      skew = '{0, 5, 9, 20};
+      lock_all(FRAME_OFFSET - 100, 0);
+      stop_at_boundary(FRAME_OFFSET + 6 * FRAME_4, 0, idle);
+      run_clocks(6 * FRAME_4 + FRAME_4 / 2);
+      finish_scenario($sformatf("core stopped at a boundary, %0d idle clocks", idle), 1'b1);
+    end
 
     if (frames_checked < 150) fail($sformatf("only %0d frames checked", frames_checked));
     if (errors == 0) begin
