@@ -186,7 +186,7 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Combiner hold at 75 ps | with the SDC's 75 ps minimum input delay the combiner fails in clock tree synthesis, because hold repair stops at the flow's buffer limit (649 buffers, -140.5 ps at BC) into the sample registers behind the core's clock gate. It failed at 20 ps before and is clean at 250 ps. The hold buffer was laid out with 250 ps and the output stage's value is not recorded, so their input hold paths have not been checked at 75 ps. |
 | Port budgets between units | every block is laid out with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The paths between units are timed only in the whole full-size top before placement. |
 | CI time | the requirements aim at half an hour for the six targets. This release candidate took 36 min 10 s on eight cores with a synthesis and a layout beside it, and the best run 30 min 21 s. `make lint` runs alone first and takes about 12 minutes on one core. |
-| Known-issue cases in CI | `top_mix13_n32`, `top_mix17_n32` and `top_mix18_n32` fail and are listed with their reasons in `dv/tests.list`, so `make test` reports them and passes. |
+| Known-issue cases in CI | `top_mix13_n32` fails and is listed with its reason in `dv/tests.list`, so `make test` reports it and passes. |
 | Excluded cover point | `c_budget_drop` cannot be reached at N = 32, and the full-size cases that reach it are built without coverage. It is excluded in `dv/coverage_waivers.txt` with this reason, and `make coverage` prints it. |
 | Mutants | m16 (one more clock edge for a disabled combiner) survives `combiner_n32` and is waived, because no killing test or proof of equivalence was found. m23 and m32 to m35 left the table because they did not build (their faults trip the elaboration check of the three-core gearbox) and m31 because its line is gone. m05 and m11 left it because their lines are gone. |
 | Full-size decoder smoke case outside CI | `decoder_smoke_errors_n128` needs a full-size decoder model of its own, so it runs from `make test-full`. It has not been run on this release. On four or more cores the five `decoder_*_n128` cases in CI check the same decoder bit for bit. |
@@ -194,7 +194,7 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Threshold lag on a factor step | the factor strobed with a group sets the thresholds of the next group (Channel-quality tracker in the specification), so a step in the enhancement factor is quantized one group late, and two groups late after a group shorter than 8 valid clocks. At σ² = 1,024 a doubling of the factor marks wrong bits reliable at about 3e-5 for that group, computed as Q(4). Groups shorter than 16 valid clocks also bias E low, and repeated groups of fewer than 8 valid clocks never leave the reset set (the factor-step row of the design review). |
 | Reliability marks at LLR 16 | the default `make sweep` run, before the sweep's seeding changed, put the double-precision threshold with marks at LLR 12 about 0.04 dB lower (7.608 against 7.648 dB). The mark level follows the quantizer thresholds 4, 8 and 16, chosen so that a wrong bit is almost never marked. |
 | Equal erased frames in the scoreboard | after an output truncation the scoreboard pairs the design's frames with the model's by whole frames in stream order. Inside a run of identical erased frames a lost or duplicated frame cannot be seen in the data, and only the comparison of `OUT_TRUNCATIONS` and `OUT_DROPPED_BEATS` at the end of a case catches it. After `rst_n` the first frame whose first beat matches is still taken. |
-| Design against the specification at some applies | three drawn mixes fail and are listed in `dv/tests.list`. After an apply back to 16QAM an aligner can take an alignment word that starts in the last word entered under QPSK, so its port locks a frame early (`top_mix13_n32`). When an apply stops a port whose frame at the load boundary was entered on a missed alignment word, the design substitutes that lane for the whole frame, where the specification serves the data clocks the port wrote before the load (`top_mix17_n32`, `top_mix18_n32`). Only the data of flagged beats and a few corrected-bit counts differ from the model, and every unflagged beat equals the transmitted payload. |
+| Design against the specification at some applies | one drawn mix fails and is listed in `dv/tests.list`. After an apply back to 16QAM an aligner can take an alignment word that starts in the last word entered under QPSK, so its port locks a frame early (`top_mix13_n32`). Only the data of flagged beats and a few corrected-bit counts differ from the model, and every unflagged beat equals the transmitted payload. |
 | Counters in one snapshot | the APB check of the top-level testbench allows the correction counters to lag `BLOCKS_DECODED` by up to two blocks, because in the design `BLOCKS_DECODED` can lead the correction counters by a few clocks, and the specification gives no relation between the two. |
 | Proof times on a small machine | `make formal` runs at most as many tasks as there are cores, each with a limit of 600 s, and a task that reaches it fails. At a load average of about 30 the store tasks took up to 549 s, so a busy two-core machine can still reach the limit. |
 | ID bound at the unsynchronized timer | the model checks core IDs only at synchronized frame decisions, so the ID bound at boundaries of the unsynchronized timer is checked only by `deskew_n32` and by the absence of `ID_ALARM` in `top_qpsk_gap_apply*_n32`. A stopped core's aligner starts in hunt when it is enabled again, in the design and the model, and six cases check that `ID_ALARM` stays clear when it is (`top_qpsk_core_count_return_n32`, `top_qam16_core_count_return_n32`, `top_qpsk_core_swap_noise_n32`, `top_qpsk_core_swap_id_n32`, `top_qam16_core_swap_skew_n32`, `top_qpsk_presetn_at_load_n32`). |
