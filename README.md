@@ -189,7 +189,7 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Input hold at 75 ps | the hold buffer was laid out with 250 ps and the output stage's value is not recorded, so their input hold paths have not been checked at 75 ps. The combiner's clean layout measured 65.2 ps of BC clock latency to its earliest flop, below the SDC's 75 ps. |
 | Port budgets between units | every block is laid out with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The paths between units are timed only in the whole full-size top before placement. |
 | CI time | the requirements aim at half an hour for the six targets. This release candidate took 36 min 10 s on eight cores with a synthesis and a layout beside it, and the best run 30 min 21 s. `make lint` now runs beside `make test`, and no whole run has been timed with that change. |
-| Known-issue cases in CI | `top_mix17_n32`, `top_mix18_n32` and `deskew_threshold_n128` fail and are listed with their reasons in `dv/tests.list`, so `make test` reports them and passes. |
+| Known-issue cases in CI | none. Every case in `dv/tests.list` is expected to pass. |
 | Excluded cover point | `c_budget_drop` cannot be reached at N = 32, and the full-size cases that reach it are built without coverage. It is excluded in `dv/coverage_waivers.txt` with this reason, and `make coverage` prints it. |
 | Mutants | m23 and m32 to m35 left the table because they did not build (their faults trip the elaboration check of the three-core gearbox) and m31 because its line is gone. m05 and m11 left it because their lines are gone. |
 | Full-size decoder smoke case outside CI | `decoder_smoke_errors_n128` needs a full-size decoder model of its own, so it runs from `make test-full`. It has not been run on this release. On four or more cores the five `decoder_*_n128` cases in CI check the same decoder bit for bit. |
@@ -197,7 +197,5 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Threshold lag on a factor step | the factor strobed with a group sets the thresholds of the next group (Channel-quality tracker in the specification), so a step in the enhancement factor is quantized one group late, and two groups late after a group shorter than 8 valid clocks. At σ² = 1,024 a doubling of the factor marks wrong bits reliable at about 3e-5 for that group, computed as Q(4). Groups shorter than 16 valid clocks also bias E low, and repeated groups of fewer than 8 valid clocks never leave the reset set (the factor-step row of the design review). |
 | Reliability marks at LLR 16 | the default `make sweep` run, before the sweep's seeding changed, put the double-precision threshold with marks at LLR 12 about 0.04 dB lower (7.608 against 7.648 dB). The mark level follows the quantizer thresholds 4, 8 and 16, chosen so that a wrong bit is almost never marked. |
 | Equal erased frames in the scoreboard | after an output truncation the scoreboard pairs the design's frames with the model's by whole frames in stream order. Inside a run of identical erased frames a lost or duplicated frame cannot be seen in the data, and only the comparison of `OUT_TRUNCATIONS` and `OUT_DROPPED_BEATS` at the end of a case catches it. After `rst_n` the first frame whose first beat matches is still taken. |
-| Design against the specification at some applies | two drawn mixes fail and are listed in `dv/tests.list`. When an apply stops a port whose frame at the load boundary was entered on a missed alignment word, the design substitutes that lane for the whole frame, where the specification serves the data clocks the port wrote before the load (`top_mix17_n32`, `top_mix18_n32`). Only the data of flagged beats and a few corrected-bit counts differ from the model, and every unflagged beat equals the transmitted payload. |
-| Deskew reference with a drawn threshold | `deskew_threshold_n128` draws the frame's `REL_THR` per scenario, which moves the random stream of the deskew testbench. In one scenario with a lane beyond the skew limit a frame then leaves one clock earlier after its read time than the frames before it, after a resynchronization where the other trials count an overflow. It has not been traced to the design or the reference. `deskew_n32` and `deskew_n128` keep their earlier stimulus and pass. |
 | Proof times on a small machine | `make formal` runs at most as many tasks as there are cores, each with a limit of 600 s, and a task that reaches it fails. At a load average of about 30 the store tasks took up to 549 s, so a busy two-core machine can still reach the limit. |
 | ID bound at the unsynchronized timer | the model checks core IDs only at synchronized frame decisions, so the ID bound at boundaries of the unsynchronized timer is checked only by `deskew_n32` and by the absence of `ID_ALARM` in `top_qpsk_gap_apply*_n32`. A stopped core's aligner starts in hunt when it is enabled again, in the design and the model, and six cases check that `ID_ALARM` stays clear when it is (`top_qpsk_core_count_return_n32`, `top_qam16_core_count_return_n32`, `top_qpsk_core_swap_noise_n32`, `top_qpsk_core_swap_id_n32`, `top_qam16_core_swap_skew_n32`, `top_qpsk_presetn_at_load_n32`). |
