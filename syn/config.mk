@@ -98,5 +98,12 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# In the scheduler and the arbiter's check stage the router left the clock pin
+# one track from a data pin on M5, a spacing fault that no iteration cleared.
+# Their pins are two tracks apart.
+ifneq ($(filter cfec_sched cfec_arbiter_check_stage,$(SYN_TOP)),)
+  export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
+endif
+
 # Other builds share the machine, so the flow gets at most four threads.
 export NUM_CORES := $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
