@@ -25,13 +25,13 @@ set slot_flip_registers [concat [cells_named {u_decoder.u_arbiter.u_select/flips
   [cells_named {u_decoder.u_arbiter.u_select/flips.tile*}]]
 set paths [list \
   "commit to store zero flags" \
-    [list -from $commit_registers -to [cells_named {u_decoder.u_store/g_store*/zero*}]] \
+    [list -from $commit_registers -to [cells_named {u_decoder.u_store.g_store*/zero*}]] \
   "bank clock gate enables" \
     [list -to [gate_enables {u_decoder.g_bank*u_bank/u_clock_gate.u_cell}]] \
   "scheduler gating state" \
     [list -to [cells_named {u_decoder.u_sched/gated*}]] \
   "store read selects" \
-    [list -to [cells_named {u_decoder.u_store/u_read/read_syndromes*}]] \
+    [list -to [cells_named {u_decoder.u_store.u_read/read_syndromes*}]] \
   "store unit read selects" \
     [list -to [concat [cells_named {read_syndromes*}] [cells_named {u_read/read_syndromes*}]]] \
   "store unit touched lookup" \
@@ -41,7 +41,7 @@ set paths [list \
   "arbiter select loop" \
     [list -from $grant_registers -to $grant_registers] \
   "arbiter to window flip states" \
-    [list -from $slot_flip_registers -to [cells_named {u_decoder.u_window/g_slot*/g_row*/flips*}]] \
+    [list -from $slot_flip_registers -to [cells_named {u_decoder.u_window.g_slot*/g_row*/flips*}]] \
   "arbiter select to slot flips" \
     [list -from $grant_registers -to $slot_flip_registers] \
   "arbiter unit budget scan" \
