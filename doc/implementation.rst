@@ -186,15 +186,29 @@ before the other targets.
      - 17 to 27
      - 1 h 27 min 3 s
      -
-   * - ``taskset -c 0-5 .ci/run`` on this release, with two layouts and a
+   * - ``taskset -c 0-5 .ci/run`` on the previous release candidate, with two layouts and a
        gate-level build on the same and the other two cores. ``make
        coverage`` failed on the aligner's waiver, whose line had moved.
      - 6
      - not recorded
      - 56 min 5 s
      -
+   * - ``.ci/run`` on this release, the first with ``make lint`` beside
+       ``make test``, on a clean clone with an empty home and compiler
+       cache, beside a full-size synthesis, three to five layouts and a
+       gate-level build
+     - 8
+     - 8 to 20
+     - 51 min 25 s
+     -
 
-The six-core run of this release is the only recorded whole run of its commit.
+In the run of this release ``make test`` passed 175 cases in 2,375 s on seven
+cores and 4 GB, the most that the memory left by the synthesis and the layouts
+allowed. ``make coverage``, ``make formal`` and ``make mutants`` followed.
+No run of this release was made on an idle machine.
+
+The six-core run of the previous release candidate is the only recorded whole
+run of its commit.
 After the aligner's waiver was moved with its line, only ``make coverage`` was
 repeated, on the same data, and it passed. Its ``make test`` passed 126 cases
 in 2,035 s.
@@ -372,6 +386,12 @@ Runs
      - Time / peak memory
    * - ``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``, this release
        candidate
+     - 560,152
+     - 6 fakeregfile_128x64
+     - +890.1 / +1,717.6 ps
+     - 8 min 59 s / 1.7 GB
+   * - ``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``, the previous
+       release candidate
      - 557,556
      - 6 fakeregfile_128x64
      - +890.3 / +1,727.7 ps
@@ -546,17 +566,17 @@ load average of 35 to 48. Times cover synthesis, and the timing steps take a
 few minutes more (3 to 14 for the reduced top).
 
 Slack is taken over register paths. The paths from the reset inputs are left
-out, because the resets are unbuffered until placement (-784.7 ps at WC from
-``rst_n`` in the reduced top of this release, and -1,394.9 / +306.1 ps in an
-earlier reduced-top run). Hold slack with ideal clocks is +37.9 ps at WC and
+out, because the resets are unbuffered until placement (-769.9 ps at WC from
+``rst_n`` in the reduced top of this release, -784.7 ps in the previous
+release candidate, and -1,394.9 / +306.1 ps in an earlier reduced-top run). Hold slack with ideal clocks is +37.9 ps at WC and
 -11.9 ps at BC in the reduced top of this release. Placement and clock tree
 synthesis repair hold, and the reduced top is never laid out whole.
 
 Port budgets
 ~~~~~~~~~~~~
 
-The full-size top of this release has not been synthesized whole, so the full
-size was also synthesized unit by unit from the same config. Each unit is
+Before the full-size top was first synthesized whole, the full size was
+synthesized unit by unit from the same config. Each unit is
 timed with 30 percent of the period outside each side of its ports. This holds
 only where a register sits at the unit boundary, and it is pessimistic for a
 path that runs through the unit from port to port.
@@ -638,8 +658,8 @@ gave +1,108.6 ps at WC from the registered flip ports to the flip states,
 against -7,743.4 ps before. The store also added the same-clock commits after
 its selects.
 
-The fifth attempt ran on the RTL with both changes, which is this release's
-RTL except that the frame's ``REL_THR`` did not yet travel with its data (a
+The fifth attempt ran on the RTL with both changes, which is the previous
+release candidate's RTL except that the frame's ``REL_THR`` did not yet travel with its data (a
 two-bit field beside the core count through the deskew read side and the
 interleaver, which replaced a configuration wire into the window). It ran
 beside four or five layouts and test builds at a load average of 10 to 16.
@@ -667,6 +687,37 @@ with one layout and a CI run beside it, so ``make synth`` failed on that step
 and the named paths have no figure at full size. The timing step's summary
 above covers every path of the top, so the paths between units are within
 these figures.
+
+The sixth attempt ran on the RTL of this release, with the arbiter in its
+three stages and the window's and store's own logic in blocks of their own,
+beside three to six layouts, a CI run and a gate-level build at a load average
+of 8 to 20. The timing and the named paths now come from two OpenSTA runs on
+the written netlist, one per corner. ``make synth SYN_BUILD=full
+SYN_TOP=cfec_top`` ran to its end without error:
+
+- Synthesis took 1 h 27 min 52 s at a peak of 10.3 GB (ABC 34 minutes of it)
+  and gave 4,066,092 cells with the same 93 macros. The OpenSTA run at WC
+  took 10 min 32 s at 14.4 GB and the one at BC 7 min 30 s at 14.5 GB.
+- Every register path meets the clock. The worst is +223.4 ps at WC and
+  +1,393.1 ps at BC, again in the budget scan, from the check stage's
+  ``budgeting`` and ``budget_early_stale`` registers to ``select_admitted``
+  in the budget stage.
+- ``rst_n`` is -6,393.1 ps at WC and -1,679.9 ps at BC before it is buffered,
+  and the bank clock-gate enables and the scheduler's gating state, timed
+  from any start, show the same net. Hold is +37.9 ps at WC and -11.9 ps at
+  BC with ideal clocks.
+- The named paths between units at WC are the store read selects +809.0 ps,
+  the arbiter's select loop +1,622.6 ps, the arbiter to the window flip states
+  +1,770.7 ps, the select to the slot flip registers +1,227.3 ps, the deframer
+  payload shift +1,537.0 ps and ``enh_strobe`` to the quantizer set loads
+  +1,296.7 ps. There is no path from the commit registers to the store zero
+  flags.
+
+The named paths of the two store and arbiter unit groups match no cells in the
+top, because they name the units' own ports. Cells per unit of this run are in
+``build/syn/full_cfec_top/summary.txt``. The largest are the window slots
+(182,263 each), the store slots (105,844 each), the budget stage (259,491),
+the engine banks (75,662 each) and the select stage (104,639).
 
 .. list-table::
    :header-rows: 1
@@ -744,14 +795,18 @@ the two-stage arbiter gave +114.3 ps at WC from register to register, against
 its select stage and registers them, which adds a 32-flip OR per port and a
 5-way slot merge after the same-slot rule. At N = 32 this costs about 313 ps
 (``make synth SYN_BUILD=reduced SYN_TOP=cfec_commit_arbiter``, +1,450.2 ps at
-WC from register to register). The full-size arbiter has not been synthesized
-since, so its select stage is the main open timing risk at full size.
+WC from register to register). In the whole full-size top of
+this release the select stage meets the clock with +1,622.6 ps at WC in its
+select loop and +1,227.3 ps into the per-slot flip registers, and the worst
+path of the arbiter is the budget scan (+223.4 ps at WC).
 
 Cells per unit
 ~~~~~~~~~~~~~~
 
-Cells per unit in the reduced top of this release (``make synth
-SYN_BUILD=reduced SYN_TOP=cfec_top``, 556,001 cells):
+Cells per unit in the reduced top of an earlier run (``make synth
+SYN_BUILD=reduced SYN_TOP=cfec_top``, 556,001 cells), before the arbiter and
+the window's and store's own logic were split into blocks (Layout gives the
+cells of the new blocks):
 
 .. list-table::
    :header-rows: 1
@@ -864,7 +919,7 @@ crossbar and the arbiter's budget scan have no row of their own.
 Named paths
 ~~~~~~~~~~~
 
-``syn/report_paths.tcl`` runs in the last step of ``make synth``. The table
+``syn/report_paths.tcl`` runs in the OpenSTA step of ``make synth``. The table
 gives the worst path into each set of endpoints in the reduced top of this
 release (``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``). The paths into
 the clock-gate enables and the scheduler's gating state are timed from any
@@ -884,46 +939,46 @@ start, so their worst start is the unbuffered ``rst_n``.
      -
    * - Bank clock-gate enables
      - gate enables of the five banks
-     - -342.5 / +814.9 ps
+     - -432.3 / +778.7 ps
      - ``rst_n``
    * - Scheduler gating state
      - ``gated``
-     - -262.5 / +833.4 ps
+     - -307.6 / +817.4 ps
      - ``rst_n``
    * - Store read selects
      - ``read_syndromes``
-     - +948.7 / +1,746.8 ps
+     - +979.3 / +1,736.2 ps
      - the arbiter's ``commit_base``
    * - Arbiter budget stage
      - ``select_admitted``
-     - +2,228.1 / +2,343.3 ps
+     - +2,181.4 / +2,321.0 ps
      - the arbiter's ``budget_early_stale``
    * - Arbiter select loop
      - ``committed``
-     - +1,899.7 / +2,186.3 ps
+     - +1,899.9 / +2,191.2 ps
      - the arbiter's ``committed``
    * - Arbiter to window flip states
      - flip states of the window slots
-     - +1,897.6 / +2,182.6 ps
-     - the arbiter's ``commit.own_tile``
+     - +1,950.4 / +2,212.2 ps
+     - the arbiter's per-slot flip registers
    * - Arbiter select to the slot flip registers
      - the arbiter's per-slot flip valids
-     - +1,580.8 / +2,028.9 ps
+     - +1,584.7 / +2,032.8 ps
      - the arbiter's ``committed``
    * - Deframer payload shift
      - ``packed_bits``
-     - +1,690.5 / +2,082.0 ps
+     - +1,762.2 / +2,117.2 ps
      - the window's drain group
    * - ``enh_strobe`` to the quantizer set loads
      - tracker thresholds
      - +1,305.9 / +1,514.0 ps
      - ``enh_strobe``
 
-The two store unit paths of ``syn/report_paths.tcl`` match no cells in the
-top, because they name the store's own ports. The worst register path of this
-release (+898.0 ps at WC) runs from the arbiter's ``commit_base`` into the
-touched flags of a store entry, and at BC (+1,720.9 ps) into an entry's
-syndrome.
+The store and arbiter unit paths of ``syn/report_paths.tcl`` match no cells
+in the top, because they name the units' own ports. The worst register path of
+this release (+890.1 ps at WC) runs from the arbiter's ``commit_base`` into the
+touched flags of a store entry, and at BC (+1,717.6 ps) into another entry's
+touched flags. The full-size figures are in Full-size top.
 
 Two runs before this one, the worst register path (-34.2 ps at WC) ran from
 the arbiter's ``commit_base`` through the store's zero flags and the

@@ -76,8 +76,8 @@ notes.
 
 | Run | Cores | Wall time |
 |---|---|---|
-| `.ci/run` on this release candidate, with an empty home, beside a reduced-top synthesis and one layout | 8 | 36 min 10 s, every target passed |
-| `taskset -c 0-5 .ci/run` on an earlier state of this release, with two layouts and a gate-level build beside it | 6 | 56 min 5 s. `make coverage` failed on a waiver whose line had moved, and passed on the same data once the waiver was moved. |
+| `.ci/run` on this release candidate, on a clean clone with an empty home, beside a full-size synthesis, three to five layouts and a gate-level build | 8 | 51 min 25 s, every target passed |
+| `.ci/run` on the previous release candidate, with an empty home, beside a reduced-top synthesis and one layout | 8 | 36 min 10 s, every target passed |
 | `.ci/run` on the version with the apply cases, with nothing beside it | 8 | 30 min 21 s |
 | `.ci/run` in the CI that landed the version before this release | 8 | 36 min 27 s |
 | `taskset -c 0,1 .ci/run` on the version before this release's test changes, with a synthesis and test builds on the other cores | 2 | 1 h 27 min 3 s, within the CI's time limit of 120 minutes |
@@ -87,7 +87,7 @@ notes.
 | Feature | State | Make target |
 |---|---|---|
 | Ports: 128 complex samples of 8-bit I and Q per core, an enhancement factor per tributary and block, a 1,024-bit AXI4-Stream with `tlast` per frame and `tuser` flags, 32-bit APB4 | built as in Top-level ports of the interface specification | `make test` (every top-level case) |
-| LLR combiner, QPSK and 16QAM max-log demapping, 3-bit soft bits, erasures | built, unit tested, top level in both modulations. Soft bits leave 2 clocks after the sample ports, with no sample delay line. | `make test` (`combiner_n32`, `combiner_n128`, `combiner_numpy`, `top_qam16_noisy_n128`) |
+| LLR combiner, QPSK and 16QAM max-log demapping, 3-bit soft bits, erasures | built, unit tested, top level in both modulations. Soft bits leave 2 clocks after the sample ports, with no sample delay line. The samples and settings are captured on the free-running clock, and only the output register sits behind the core's clock gate. | `make test` (`combiner_n32`, `combiner_n128`, `combiner_numpy`, `top_qam16_noisy_n128`) |
 | Channel-quality tracker, EWMA, enhancement-factor correction, core fault with hysteresis, pre-FEC BER estimate | built, unit tested. The factor strobed with a group sets the thresholds of the next group, and a fault in a group that a held set skipped is still erased. | `make test` (`combiner_n32`, `combiner_n128`, `top_qpsk_factor_swing_n32`, `top_qpsk_fault_short_group_n32`) |
 | Frame aligner, lock and unlock hysteresis, core ID and frame count, one overhead clock in 97 (1.0%) | built, unit tested. Core IDs come only from markers whose alignment word matched and whose ID field checks, so they are found with the default settings at the 16QAM threshold. | `make test` (`aligner_n32`, `aligner_n128`, `aligner_apply_n32`, `top_qam16_core_id_n32`, `model_core_id_qam16_n128`) |
 | Deskew of 2,048 DP symbols (32 clocks in QPSK, 64 in 16QAM), remap, substitution, resynchronization rules | built, unit tested, top level with swap, slip and maximum skew. Every resynchronization is reported to the decoder, which flushes the window. | `make test` (`deskew_n32`, `deskew_n128`, `top_qpsk_skew_limit_n128`, `top_qpsk_swap_slip_n128`) |
@@ -95,11 +95,11 @@ notes.
 | Window memory, 8 slots of 3 bits a position (393,216 bits at N = 128) | built, unit tested | `make test` (`window_n32`, `window_n128`) |
 | Syndrome store, 8 stores of 128 17-bit entries, XOR updates on every flip | built, equal to the syndromes of the window by proof at 8 by 8 and by assertion at both sizes | `make formal` (`store_invariant`), `make test` (`decoder_*`) |
 | 80 t = 2 syndrome-domain engines, parity-bit reject, reliable bits never flipped | built, unit tested | `make test` (`engine_n32`, `engine_n128`, `decoder_marks_n32`) |
-| Window decoder, two iterations per shift, 1,280 decodes per 16 clocks, arbitration, W0 rule | built, bit-exact with the C model at both sizes. The budget has a pipeline stage of its own (DECODE_DEPTH = 11), and forced shifts keep the cadence through a resynchronization. | `make test` (`decoder_*`, `arbiter_n32`, `arbiter_budget`) |
+| Window decoder, two iterations per shift, 1,280 decodes per 16 clocks, arbitration, W0 rule | built, bit-exact with the C model at both sizes. The commit arbiter is three pipeline stages (check, budget, select), the budget has a stage of its own (DECODE_DEPTH = 11), and forced shifts keep the cadence through a resynchronization. | `make test` (`decoder_*`, `arbiter_n32`, `arbiter_budget`), `make -f dv/unit/arbiter/arbiter.mk run N=128` |
 | Zero-syndrome skip, bank gating, early end | built, bit-exact with the C model. The zero flags are registered, the gating decisions fall on fixed slots, and each bank's clock-gate enable is a flop that leads the read. | `make test` (`decoder_noiseless_n32`, `decoder_idle_n32`, `top_qpsk_target3_n128`), `make formal` (`sched_latency`) |
 | Per-core clock gates of a disabled core | built, unit tested, cover point `c_core_clock_stopped` hit, and every edge of each combiner's gated clock checked against the rule of a stopped core | `make test` (`combiner_n32`) |
 | Deframer, output FIFO, truncation | built, unit tested, top level | `make test` (`output_n32`, `output_n128`), `make formal` (`output_order`) |
-| APB4 registers, shadow configuration, per-core corrected-ones and corrected-zeros counters, uncorrectable-block counters, interrupts | built, unit tested, top level. Modulation and core-count changes under traffic pass at both sizes. | `make test` (`regs`, `top_qpsk_mode_change_n32`, `top_qpsk_mode_change_n128`, `top_qpsk_core_count_change_n128`) |
+| APB4 registers, shadow configuration, per-core corrected-ones and corrected-zeros counters, uncorrectable-block counters, interrupts | built, unit tested, top level. A drained block and its corrections are counted in one clock, so every snapshot holds the corrections of exactly the blocks it counts. Modulation and core-count changes under traffic pass at both sizes. | `make test` (`regs`, `output_n32`, `top_qpsk_apb_traffic_n32`, `top_qpsk_mode_change_n32`, `top_qpsk_mode_change_n128`, `top_qpsk_core_count_change_n128`) |
 | Resets, each alone in mid-traffic, and an access in the first clock after each | built, top level | `make test` (`top_qpsk_resets_n32`, `top_qpsk_presetn_n32`, `top_qpsk_rst_tready_n32`, `top_qpsk_resets_n128`) |
 | Fixed latency, output order and frames, no bit flipped twice | proved at small sizes, asserted in simulation at both sizes | `make formal`, `make test` |
 
@@ -122,9 +122,9 @@ the product's figures.
 | Engine-cycles active at 1 dB above threshold | at most 25% | met, 11.6% at 8.7 dB, 1.05 dB above the measured threshold of 7.65 dB | `make test` (`top_qpsk_target3_n128`) |
 | Window writes (flips) per bit position at 1 dB above threshold | at most 5% | met, 0.33% at 8.7 dB, 1.05 dB above the measured threshold of 7.65 dB | `make test` (`top_qpsk_target3_n128`) |
 | Commit budget P, smallest power of two within 0.05 dB of unlimited | rule of Threshold sweep in the test plan | met by P = 8, the RTL's value. P = 8 is 0.042 dB above unlimited with reliability marks and 0.043 dB without, each with a standard error of 0.002 dB (four and six seed sets of 12,000 blocks a point). | `make sweep` with the budget run's arguments (Threshold sweep in the test plan) |
-| Full-size clock, 2.5 ns | no negative setup or hold slack at WC and BC | not met. The whole full-size top meets the clock on every register path after synthesis, +196.3 ps at WC and +1,367.6 ps at BC with ideal clocks, on the RTL of this release before the frame's `REL_THR` travelled with its data. The unbuffered `rst_n` net (-5,629.6 ps at WC) and hold at BC (-11.9 ps) wait for placement and the clock tree, and the full size is not laid out. | `make synth SYN_BUILD=full SYN_TOP=cfec_top` |
+| Full-size clock, 2.5 ns | no negative setup or hold slack at WC and BC | not met. The whole full-size top of this release meets the clock on every register path after synthesis, +223.4 ps at WC and +1,393.1 ps at BC with ideal clocks. The unbuffered `rst_n` net (-6,393.1 ps at WC) and hold at BC (-11.9 ps) wait for placement and the clock tree, and the full size is not laid out. | `make synth SYN_BUILD=full SYN_TOP=cfec_top` |
 | Layout sign-off of the reduced build | every block routed, no router DRC violation, no negative setup or hold slack at WC and BC | not met, 13 of 17 blocks clean | `make pnr` |
-| CI time, six targets | half an hour | not met. This release candidate took 36 min 10 s on eight cores with a synthesis and a layout beside it, and the best run, on the version with the apply cases, 30 min 21 s. In these runs `make lint` ran alone first. It now runs beside `make test`, and no whole run has been timed with that change. | `.ci/run` |
+| CI time, six targets | half an hour | not met. This release candidate took 51 min 25 s on eight cores beside a full-size synthesis, layouts and a gate-level build, the first whole run with `make lint` beside `make test`. No run of this release was made on an idle machine. The best eight-core run, with nothing beside it, took 30 min 21 s on an earlier version, and the last two-core run 1 h 27 min 3 s beside other builds. | `.ci/run` |
 
 Target 1 is checked on every block at full size with `tready` held high, the
 blocks held in the window through a resynchronization included (Latency and
@@ -138,10 +138,10 @@ Threshold sweep of the implementation notes.
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit and top-level tests in `dv/tests.list` | 154 passed and the 4 known issues still fail as listed (Known issues), none failed otherwise, in the eight-core `.ci/run` of this release candidate (1,244 s) | `make test` |
-| Full-size decoder smoke case with errors (`decoder_smoke_errors_n128`) | passed in the last full `make test` before it left CI, on the earlier compile flags. Not run on this release. | `make test-full` |
+| Unit and top-level tests in `dv/tests.list` | 175 passed, none failed and none listed as a known issue, in the eight-core `.ci/run` of this release candidate (2,375 s on 7 cores and 4 GB) | `make test` |
+| Full-size decoder smoke case with errors (`decoder_smoke_errors_n128`) | passes on this release (12 min 8 s, most of it the build) | `make test-full` |
 | Decoder against the C model, bit for bit, N = 32 and 128 | passes, with the review cases, idle clocks near every shift (`decoder_idle_n32`), a late crossing commit into the retiring pair (`decoder_late_n32`) and a flush with forced shifts (`decoder_flush_n32`) | `make test` (`decoder_*`) |
-| Commit arbiter against a slot-by-slot reference of Arbitration rules 1 to 5, N = 32 | passes, with early and late stale drops (also after a shift) and same-slot drops. No budget drop can occur at N = 32, so the budget is checked by `arbiter_budget` and the full-size decoder cases. | `make test` (`arbiter_n32`, `arbiter_budget`) |
+| Commit arbiter against a slot-by-slot reference of Arbitration rules 1 to 5, N = 32 and 128 | passes, with early and late stale drops (also after a shift) and same-slot drops. No budget drop can occur at N = 32, so the budget is checked by `arbiter_budget`, the full-size decoder cases and the full-size arbiter testbench, which passes on the three-stage arbiter of this release (12 min 55 s). | `make test` (`arbiter_n32`, `arbiter_budget`), `make -f dv/unit/arbiter/arbiter.mk run N=128` |
 | Top level against the C model, bit for bit, N = 128 | 21 cases pass (QPSK and 16QAM, noisy, maximum skew, three cores in both modulations, swap with a slip, a core that dies and returns, a stall pattern, both resets, a modulation change, a round trip through the shadow registers, a core-count change, and five resynchronization cases) | `make test` (`top_*_n128`) |
 | Every unflagged beat against the transmitted payload | checked on every beat of every top-level case | `make test` (`top_*`) |
 | Corner cases of the requirements | pass: a core dies mid-frame (`top_qpsk_core_dies_n32`, `top_qpsk_core_dies_n128`), swapped cores (`top_qpsk_swap_n32`, `top_qpsk_swap_slip_n128`), skew at the limit while a core slips (`top_qpsk_skew_slip_n32`), a stall pattern flows out flagged (`decoder_stall_n32`, `top_qpsk_stall_n32`, `top_qpsk_stall_n128`), and a modulation change under traffic (`top_qpsk_mode_change_n32`, `top_qpsk_mode_change_n128`) | `make test` |
@@ -150,8 +150,8 @@ Threshold sweep of the implementation notes.
 | Drain a fixed 15 clocks (RETIRE_SLOT + 2) after each completing write or forced shift, scheduler at N = 32 | proved by abc pdr | `make formal` |
 | Output stage at N = 8, beats and frames in order through backpressure, truncation and both resets | proved by k-induction (depth 5) | `make formal` |
 | No position flipped twice, commit arbiter and syndrome store at N = 16 | proved by k-induction (depth 3), and the harness runs in Verilator with random inputs | `make formal`, `make test` (`flip_order_n16`) |
-| Line, branch and cover-point coverage of the N = 32 and unit runs | 519 of 520 lines, 804 of 806 branches and all 85 planned cover points, with `c_budget_drop` excluded with its reason. A waiver whose text has moved fails the target. | `make coverage` |
-| Mutants, 30 deliberate test bugs in `mutants/ci.list` (m05, m11, m23 and m31 to m35 dropped, m36 to m38 drawn) | 29 passed on this release: 28 killed by their tests and m14 proved equivalent with eqy (`mutants/m14.eqy`). m16, waived in that run, has since been killed by `combiner_n32` in a run of its own row. | `make mutants` |
+| Line, branch and cover-point coverage of the N = 32 and unit runs | 537 of 538 lines, 840 of 842 branches and all 86 planned cover points, with `c_budget_drop` excluded with its reason. A waiver whose text has moved fails the target. | `make coverage` |
+| Mutants, 30 deliberate test bugs in `mutants/ci.list` (m05, m11, m23 and m31 to m35 dropped, m36 to m38 drawn) | 30 passed on this release: 29 killed by their tests and m14 proved equivalent with eqy (`mutants/m14.eqy`). None is waived. | `make mutants` |
 | Synthesized output stage (N = 32) started from X in Icarus | every control output known from the first clock after reset | `make gate GATE_TOP=cfec_output_stage` |
 | Synthesized reduced top of this release candidate started from X in Icarus | every control output known from the first clock after reset | `make gate` |
 | The same netlist against the C model in Verilator on `qpsk_noisy_n32` | passes, 48 frames and 2,755 beats bit for bit, at most 172 clocks of latency | `make gate` |
@@ -163,16 +163,17 @@ described in the implementation notes. `make gate` is not part of CI.
 
 The full size goes through `make synth` only. `make pnr` lays out the reduced
 build (N = 32, 20 engines) unit by unit from the same config and SDC, because
-the reduced top is 557,556 cells. The window goes as its slot, its crossbar
-and its two RAM wrappers, the syndrome store as its slot and its bypass, and
-every other unit whole, the commit arbiter too although it is 45,582 cells.
+the reduced top is 560,152 cells. The window goes as its slot, its crossbar,
+its two RAM wrappers and its fill, drain and lookup blocks, the syndrome store
+as its slot, its bypass and its fill, decode and read blocks, the commit
+arbiter as its check, budget and select stages, and every other unit whole.
 Every run is described in Synthesis and Layout of the implementation notes.
 
 | Run | Result |
 |---|---|
 | `make elab` on the full, reduced and proof builds | no unintended latch, combinational loop, undriven or multiply driven net, in the CI run of this release |
-| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` on this release candidate | 557,556 cells in 12 min 47 s and 1.6 GB, +890.3 ps setup at WC and +1,727.7 ps at BC from register to register, and -11.9 ps hold at BC with ideal clocks |
-| `make synth SYN_BUILD=full SYN_TOP=cfec_top`, fifth attempt, on the RTL before the frame's `REL_THR` travelled with its data | 4,033,787 cells and 93 macros in 2 h 17 min 11 s and 10.2 GB. Every register path meets the clock, +196.3 ps at WC and +1,367.6 ps at BC (the arbiter's budget scan), with ideal clocks. `rst_n` is -5,629.6 ps at WC before it is buffered, and hold is -11.9 ps at BC. |
+| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` on this release candidate | 560,152 cells in 8 min 59 s and 1.7 GB, +890.1 ps setup at WC and +1,717.6 ps at BC from register to register, and -11.9 ps hold at BC with ideal clocks |
+| `make synth SYN_BUILD=full SYN_TOP=cfec_top` on this release candidate | ran to its end without error. 4,066,092 cells and 93 macros, synthesis in 1 h 27 min 52 s at 10.3 GB and one OpenSTA run per corner (10 min 32 s and 7 min 30 s, 14.5 GB at the most). Every register path meets the clock, +223.4 ps at WC and +1,393.1 ps at BC (the arbiter's budget scan), with ideal clocks, and so does every named path between units that starts at a register. `rst_n` is -6,393.1 ps at WC before it is buffered, and hold is -11.9 ps at BC. |
 | `make synth SYN_BUILD=full SYN_TOP=<unit>`, last run of each unit | every unit meets setup from register to register at both corners |
 | `make pnr` | 13 of 17 blocks clean: the engine bank, the aligner, the output stage, the combiner, the scheduler, the deframer, the interleaver, the deskew, the registers, the store bypass, the window's crossbar, a hard-decision stripe and the window's hold buffer. The arbiter and the window slot passed global routing with positive slack and did not finish detailed routing. The tracker and the store slot were not run. |
 
@@ -180,22 +181,24 @@ Every run is described in Synthesis and Layout of the implementation notes.
 
 | Item | Reason |
 |---|---|
-| Full-size top timed only before placement | the whole full-size top meets the clock on every register path after synthesis, with ideal clocks and no wire load. The run's last step, the named paths, was stopped by the out-of-memory killer at 17.6 GB, so `make synth` ended in an error after its timing summary. The `rst_n` net to about a million flops is unbuffered until placement (-5,629.6 ps at WC), hold at BC is -11.9 ps before hold repair, and no full-size layout exists to close either. The run came just before the frame's `REL_THR` travelled with its data, which adds two bits beside the core count through the deskew read side and the interleaver. |
-| Commit arbiter margin at full size | the worst register path of the whole full-size top is the arbiter's budget scan, with +196.3 ps at WC before placement. Wire delay after placement can take that margin. |
+| Full-size top timed only before placement | the whole full-size top of this release meets the clock on every register path after synthesis, with ideal clocks and no wire load. The `rst_n` net to about a million flops is unbuffered until placement (-6,393.1 ps at WC), hold at BC is -11.9 ps before hold repair, and no full-size layout exists to close either. |
+| Commit arbiter margin at full size | the worst register path of the whole full-size top is the arbiter's budget scan, with +223.4 ps at WC before placement. BUDGETNOTE |
 | Reduced top hold at BC with ideal clocks | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -11.9 ps of hold slack at BC before placement and clock tree synthesis, which repair hold and run only on the blocks. |
-| Commit arbiter laid out whole above 40,000 cells | the arbiter is 45,582 cells at the reduced size, above the 40,000-cell mark, and `make pnr` lays it out whole. Its layout passed global routing with +284.6 ps and was stopped in detailed routing. |
 | Layout of the reduced build not finished | 13 of the 17 blocks are clean. The arbiter and the window slot passed global routing with positive slack but did not finish detailed routing in the time there was (the window slot's earlier run also ended on a stubborn M1 spacing violation), and the tracker and the store slot were not run. The engine bank run is of earlier RTL, and the deskew and the interleaver have since gained the two bits of a frame's `REL_THR`. |
-| Window and store logic outside any block | about 8,100 cells of the window and 7,146 cells of the store are their own logic, which is not a module, so `make pnr` has no block for it. |
-| Input hold at 75 ps | the hold buffer was laid out with 250 ps and the output stage's value is not recorded, so their input hold paths have not been checked at 75 ps. The combiner's clean layout measured 65.2 ps of BC clock latency to its earliest flop, below the SDC's 75 ps. |
-| Port budgets between units | every block is laid out with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The paths between units are timed only in the whole full-size top before placement. |
-| CI time | the requirements aim at half an hour for the six targets. This release candidate took 36 min 10 s on eight cores with a synthesis and a layout beside it, and the best run 30 min 21 s. `make lint` now runs beside `make test`, and no whole run has been timed with that change. |
+| Input hold at 75 ps | the SDC's minimum input delay is the smallest clock insertion delay at BC measured in a unit layout before this release (75.0 ps in the hold buffer). The combiner's clean layout measured 65.2 ps to its earliest flop, below it. The window's lookup block fails hold repair in clock tree synthesis at 75 ps (1,341 endpoints at up to -53.5 ps into the marks registers, the flow's buffer limit reached after 1,857 buffers), because its marks registers take the crossbar's outputs through one select. |
+| Port budgets between units | every block is laid out with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The store's fill and decode blocks hold no register, and the window's drain and lookup blocks pass a few signals straight through, so those paths cross several blocks. The paths between units are timed only in the whole full-size top before placement. |
+| CI time | the requirements aim at half an hour for the six targets. This release candidate took 51 min 25 s on eight cores with a full-size synthesis, layouts and a gate-level build beside it. No run of this release was made on an idle machine, on eight cores or on two. The best eight-core run took 30 min 21 s on an earlier version, and the last two-core run 1 h 27 min 3 s beside other builds. |
 | Known-issue cases in CI | none. Every case in `dv/tests.list` is expected to pass. |
 | Excluded cover point | `c_budget_drop` cannot be reached at N = 32, and the full-size cases that reach it are built without coverage. It is excluded in `dv/coverage_waivers.txt` with this reason, and `make coverage` prints it. |
 | Mutants | m23 and m32 to m35 left the table because they did not build (their faults trip the elaboration check of the three-core gearbox) and m31 because its line is gone. m05 and m11 left it because their lines are gone. |
-| Full-size decoder smoke case outside CI | `decoder_smoke_errors_n128` needs a full-size decoder model of its own, so it runs from `make test-full`. It has not been run on this release. On four or more cores the five `decoder_*_n128` cases in CI check the same decoder bit for bit. |
-| Full-size arbiter testbench outside CI | the N = 32 cases never reach the budget scan, which CI checks with `arbiter_budget` and the full-size cases. The N = 128 arbiter testbench (`make -f dv/unit/arbiter/arbiter.mk run N=128`) takes about 40 minutes to build and has not been run on the two-stage arbiter. |
+| Full-size decoder smoke case outside CI | `decoder_smoke_errors_n128` needs a full-size decoder model of its own, so it runs from `make test-full`, where it passes on this release. On four or more cores the five `decoder_*_n128` cases in CI check the same decoder bit for bit. |
+| Full-size arbiter testbench outside CI | the N = 32 cases never reach the budget scan, which CI checks with `arbiter_budget` and the full-size cases. The N = 128 arbiter testbench (`make -f dv/unit/arbiter/arbiter.mk run N=128`) runs outside CI. It passes on the three-stage arbiter of this release. |
 | Threshold lag on a factor step | the factor strobed with a group sets the thresholds of the next group (Channel-quality tracker in the specification), so a step in the enhancement factor is quantized one group late, and two groups late after a group shorter than 8 valid clocks. At σ² = 1,024 a doubling of the factor marks wrong bits reliable at about 3e-5 for that group, computed as Q(4). Groups shorter than 16 valid clocks also bias E low, and repeated groups of fewer than 8 valid clocks never leave the reset set (the factor-step row of the design review). |
 | Reliability marks at LLR 16 | the default `make sweep` run, before the sweep's seeding changed, put the double-precision threshold with marks at LLR 12 about 0.04 dB lower (7.608 against 7.648 dB). The mark level follows the quantizer thresholds 4, 8 and 16, chosen so that a wrong bit is almost never marked. |
 | Equal erased frames in the scoreboard | after an output truncation the scoreboard pairs the design's frames with the model's by whole frames in stream order. Inside a run of identical erased frames a lost or duplicated frame cannot be seen in the data, and only the comparison of `OUT_TRUNCATIONS` and `OUT_DROPPED_BEATS` at the end of a case catches it. After `rst_n` the first frame whose first beat matches is still taken. |
 | Proof times on a small machine | `make formal` runs at most as many tasks as there are cores, each with a limit of 600 s, and a task that reaches it fails. At a load average of about 30 the store tasks took up to 549 s, so a busy two-core machine can still reach the limit. |
 | ID bound at the unsynchronized timer | the model checks core IDs only at synchronized frame decisions, so the ID bound at boundaries of the unsynchronized timer is checked only by `deskew_n32` and by the absence of `ID_ALARM` in `top_qpsk_gap_apply*_n32`. A stopped core's aligner starts in hunt when it is enabled again, in the design and the model, and six cases check that `ID_ALARM` stays clear when it is (`top_qpsk_core_count_return_n32`, `top_qam16_core_count_return_n32`, `top_qpsk_core_swap_noise_n32`, `top_qpsk_core_swap_id_n32`, `top_qam16_core_swap_skew_n32`, `top_qpsk_presetn_at_load_n32`). |
+| Stopped port with many idle clocks | a stopped port's lock is held over the idle clocks between an apply's boundary and the frame's read time. Only the deskew unit case stops a core with 8 or more idle clocks there, and no top-level case does. |
+| Edges of the first read after a synchronization | the model counts the read side as synchronized from the read time of the first frame, as the specification says, but after a resynchronization it leaves the synchronized state at its own decision clock, 8 clocks before the design. No case places an apply or `CTRL.RESYNC` within a few clocks of either edge, so those clocks are not checked. |
+| Counters across a lone datapath reset | a block whose drain `rst_n` cuts short is never counted, by the rule of the specification. No top-level case compares the counters across a lone `rst_n`. |
+| Drawn mixes without resets | the draws of mixes 35 to 46 vary modulation, core count, skews, idle clocks and APB traffic, but the draw has no reset, so resets around applies are covered only by the directed cases. |
