@@ -800,6 +800,22 @@ this release the select stage meets the clock with +1,622.6 ps at WC in its
 select loop and +1,227.3 ps into the per-slot flip registers, and the worst
 path of the arbiter is the budget scan (+223.4 ps at WC).
 
+Budget scan after layout
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The budget scan is the worst register path of the full-size top (+223.4 ps at
+WC before placement). At N = 32 it runs from the budget stage's input ports
+(``budget_early_stale``) to ``select_admitted``. After ``make synth
+SYN_BUILD=reduced SYN_TOP=cfec_arbiter_budget_stage`` the data arrives 141.1 ps
+after the port's 750 ps budget, with +1,539.9 ps of slack at WC. In the routed
+block (``make pnr PNR_TOPS=cfec_arbiter_budget_stage``) it arrives 195.4 ps
+after the port, so placement and wires added 54.3 ps, and the capture clock's
+latency moved the required time out far enough to leave +1,607.7 ps. The
+reduced path is short and starts at a pin on the die edge, so the share that
+wires take of it does not carry over to the 2.2 ns scan at full size, whose
+stage is 259,491 cells. No full-size layout exists to measure it, and the scan
+was not split further in this release.
+
 Cells per unit
 ~~~~~~~~~~~~~~
 

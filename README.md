@@ -182,7 +182,7 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Item | Reason |
 |---|---|
 | Full-size top timed only before placement | the whole full-size top of this release meets the clock on every register path after synthesis, with ideal clocks and no wire load. The `rst_n` net to about a million flops is unbuffered until placement (-6,393.1 ps at WC), hold at BC is -11.9 ps before hold repair, and no full-size layout exists to close either. |
-| Commit arbiter margin at full size | the worst register path of the whole full-size top is the arbiter's budget scan, with +223.4 ps at WC before placement. BUDGETNOTE |
+| Commit arbiter margin at full size | the worst register path of the whole full-size top is the arbiter's budget scan, with +223.4 ps at WC before placement. In the reduced budget stage's layout the same scan takes 195.4 ps after its input port against 141.1 ps after synthesis (+54.3 ps of wire and placement, more than made up by the capture clock's latency). That path is short and starts at a pin on the die edge, so its ratio does not carry over to the full size, where no layout exists. The scan was not given another stage in this release. |
 | Reduced top hold at BC with ideal clocks | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -11.9 ps of hold slack at BC before placement and clock tree synthesis, which repair hold and run only on the blocks. |
 | Layout of the reduced build not finished | 13 of the 17 blocks are clean. The arbiter and the window slot passed global routing with positive slack but did not finish detailed routing in the time there was (the window slot's earlier run also ended on a stubborn M1 spacing violation), and the tracker and the store slot were not run. The engine bank run is of earlier RTL, and the deskew and the interleaver have since gained the two bits of a frame's `REL_THR`. |
 | Input hold at 75 ps | the SDC's minimum input delay is the smallest clock insertion delay at BC measured in a unit layout before this release (75.0 ps in the hold buffer). The combiner's clean layout measured 65.2 ps to its earliest flop, below it. The window's lookup block fails hold repair in clock tree synthesis at 75 ps (1,341 endpoints at up to -53.5 ps into the marks registers, the flow's buffer limit reached after 1,857 buffers), because its marks registers take the crossbar's outputs through one select. |
