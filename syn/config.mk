@@ -91,13 +91,6 @@ ifeq ($(SYN_TOP),cfec_window_slot)
   export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 endif
 
-# The deskew's register-file macros take their clock about 40 ps after the
-# flops that write them, and after routing the flow's hold repair left -3.3 ps
-# at BC into one of them. Hold is repaired with 20 ps to spare.
-ifeq ($(SYN_TOP),cfec_deskew)
-  export HOLD_SLACK_MARGIN = 20
-endif
-
 # PINS
 # The window crossbar has about 6,500 ports on a die of 2,000 um2, twice what
 # M4 and M5 hold at two tracks apart. Pins go on M4 to M7, one track apart.
