@@ -1024,7 +1024,7 @@ and the early stale check, the budget stage (``cfec_arbiter_budget_stage``)
 the budget scan, the late stale drops and the same-slot pairs, and the select
 stage (``cfec_arbiter_select_stage``) the grants, the commit ports and the
 commit register. Each stage ends in its own registers, and
-``cfec_commit_arbiter`` only connects them. The stages have not been laid out.
+``cfec_commit_arbiter`` only connects them.
 
 .. list-table::
    :header-rows: 1
@@ -1125,7 +1125,8 @@ Layout runs
 Each routed block is timed at both corners with propagated clocks and the
 extracted parasitics. ``scripts/pnr_report.py`` prints the figures below for
 every run and fails on a missing report, a router DRC violation, an unrouted
-net or a negative slack.
+net or a negative slack. Every row was laid out with the SDC's 75 ps minimum
+input delay.
 
 .. list-table::
    :header-rows: 1
@@ -1140,32 +1141,122 @@ net or a negative slack.
      - Unrouted
      - Run time / memory
    * - ``cfec_engine_bank``
-     - 7,932
-     - 1,006 um²
+     - 7,853
+     - 1,007 um²
      - 42%
-     - +1,166.8 / +1,466.6 ps
-     - +19.3 / +8.2 ps
+     - +1,111.1 / +1,408.7 ps
+     - +10.5 / +29.8 ps
      - 0
      - 0
-     - 2 h 54 min / 3.0 GB
-   * - ``cfec_aligner``
-     - 6,194
-     - 883 um²
+     - 1 h 15 min 36 s / 3.0 GB
+   * - ``cfec_window_slot``
+     - 11,791
+     - 1,907 um²
+     - 32%
+     - +410.9 / +687.2 ps
+     - +33.0 / +28.1 ps
+     - 0
+     - 0
+     - 1 h 46 min 56 s / 5.3 GB
+   * - ``cfec_window_xbar`` (earlier run)
+     - 11,266
+     - 1,144 um²
      - 44%
-     - +1,223.2 / +1,503.2 ps
-     - +10.9 / +16.2 ps
+     - +358.8 / +599.7 ps
+     - +139.0 / +95.6 ps
      - 0
      - 0
-     - 48 min 51 s / 2.5 GB
-   * - ``cfec_output_stage``
-     - 1,646 and 2 macros
-     - 731 um²
-     - 42%
-     - +828.3 / +893.7 ps
-     - +83.0 / +5.2 ps
+     - 1 h 8 min 51 s / 2.4 GB
+   * - ``cfec_ram_1p`` (a stripe of a hard-decision bank, 64 by 16, earlier run)
+     - 5,453
+     - 779 um²
+     - 41%
+     - +960.5 / +1,318.1 ps
+     - +20.8 / +28.9 ps
      - 0
      - 0
-     - 10 min / 2.0 GB
+     - 58 min 33 s / 2.5 GB
+   * - ``cfec_ram_1r1w`` (the window's hold buffer, 32 by 64)
+     - 11,231
+     - 1,584 um²
+     - 41%
+     - +897.8 / +1,362.7 ps
+     - +19.3 / +24.8 ps
+     - 0
+     - 0
+     - 1 h 37 min 45 s / 4.2 GB
+   * - ``cfec_window_fill``
+     - 1,111
+     - 129 um²
+     - 56%
+     - +1,341.2 / +1,508.0 ps
+     - +5.2 / +38.4 ps
+     - 0
+     - 0
+     - 18 min 39 s / 1.0 GB
+   * - ``cfec_window_drain``
+     - 1,861
+     - 236 um²
+     - 52%
+     - +712.1 / +843.6 ps
+     - +3.7 / +32.9 ps
+     - 0
+     - 0
+     - 11 min 15 s / 1.2 GB
+   * - ``cfec_synd_store_fill``
+     - 2,162
+     - 223 um²
+     - 46%
+     - +376.1 / +669.6 ps
+     - +178.4 / +111.9 ps
+     - 0
+     - 0
+     - 8 min 4 s / 1.0 GB
+   * - ``cfec_synd_store_decode``
+     - 2,307
+     - 165 um²
+     - 77%
+     - +617.4 / +798.2 ps
+     - +150.8 / +99.2 ps
+     - 0
+     - 0
+     - 12 min 26 s / 1.5 GB
+   * - ``cfec_synd_store_read``
+     - 6,303
+     - 632 um²
+     - 46%
+     - +643.0 / +815.0 ps
+     - +9.2 / +29.6 ps
+     - 0
+     - 0
+     - 36 min 51 s / 2.2 GB
+   * - ``cfec_synd_store_bypass`` (earlier run)
+     - 6,724
+     - 717 um²
+     - 51%
+     - +25.9 / +517.6 ps
+     - +233.0 / +136.0 ps
+     - 0
+     - 0
+     - 1 h 15 min 51 s / 1.3 GB
+   * - ``cfec_arbiter_check_stage``
+     - 9,041
+     - 1,208 um²
+     - 50%
+     - +956.6 / +1,336.8 ps
+     - +15.0 / +31.1 ps
+     - 0
+     - 0
+     - 32 min 25 s / 3.1 GB
+   * - ``cfec_sched``
+     - 1,060
+     - 124 um²
+     - 44%
+     - +575.6 / +779.6 ps
+     - +7.0 / +39.7 ps
+     - 0
+     - 0
+     - 6 min 34 s / 1.3 GB
    * - ``cfec_combiner``
      - 3,708
      - 412 um²
@@ -1175,138 +1266,72 @@ net or a negative slack.
      - 0
      - 0
      - 25 min 58 s / 3.4 GB
-   * - ``cfec_sched``
-     - 1,065
-     - 124 um²
-     - 44%
-     - +592.0 / +786.5 ps
-     - +11.6 / +40.4 ps
-     - 0
-     - 0
-     - 11 min 41 s / 1.3 GB
-   * - ``cfec_deframer``
-     - 5,552
-     - 704 um²
-     - 42%
-     - +1,002.6 / +1,384.2 ps
-     - +7.0 / +27.6 ps
-     - 0
-     - 0
-     - 55 min 4 s / 2.5 GB
-   * - ``cfec_interleaver``
-     - 3,309
-     - 470 um²
-     - 45%
-     - +1,262.1 / +1,476.2 ps
-     - +10.4 / +32.1 ps
-     - 0
-     - 0
-     - 55 min 52 s / 3.4 GB
-   * - ``cfec_ram_1r1w`` (the window's hold buffer, 32 by 64)
-     - 11,179
-     - 1,580 um²
-     - 41%
-     - +893.4 / +1,362.6 ps
-     - +94.1 / +41.6 ps
-     - 0
-     - 0
-     - 2 h 40 min 58 s / 4.1 GB
-   * - ``cfec_ram_1p`` (a stripe of a hard-decision bank, 64 by 16)
-     - 5,453
-     - 779 um²
-     - 41%
-     - +960.5 / +1,318.1 ps
-     - +20.8 / +28.9 ps
-     - 0
-     - 0
-     - 58 min 33 s / 2.5 GB
-   * - ``cfec_window_xbar``
-     - 11,266
-     - 1,144 um²
-     - 44%
-     - +358.8 / +599.7 ps
-     - +139.0 / +95.6 ps
-     - 0
-     - 0
-     - 1 h 8 min 51 s / 2.4 GB
-   * - ``cfec_synd_store_bypass``
-     - 6,724
-     - 717 um²
-     - 51%
-     - +25.9 / +517.6 ps
-     - +233.0 / +136.0 ps
-     - 0
-     - 0
-     - 1 h 15 min 51 s / 1.3 GB
-   * - ``cfec_deskew``
-     - 13,072 and 4 macros
-     - 2,686 um²
+   * - ``cfec_aligner``
+     - 6,379
+     - 904 um²
      - 43%
-     - +482.4 / +740.0 ps
-     - +25.0 / +4.2 ps
+     - +1,277.6 / +1,510.3 ps
+     - +13.9 / +22.4 ps
      - 0
      - 0
-     - 1 h 32 min 21 s / 4.5 GB from global routing on
-   * - ``cfec_regs``
-     - 16,738
-     - 2,295 um²
-     - 42%
-     - +736.7 / +858.8 ps
-     - +22.1 / +22.7 ps
+     - 16 min 35 s / 2.6 GB
+   * - ``cfec_output_stage``
+     - 1,851 and 2 macros
+     - 746 um²
+     - 43%
+     - +760.5 / +865.6 ps
+     - +5.5 / +9.8 ps
      - 0
      - 0
-     - 1 h 43 min 31 s / 5.5 GB from global routing on
+     - 45 min 35 s / 1.2 GB
+   * - ``cfec_arbiter_budget_stage``
+     - 8,014
+     - 954 um²
+     - 52%
+     - +983.9 / +1,351.3 ps
+     - +13.9 / +31.3 ps
+     - 0
+     - 0
+     - 1 h 3 min 55 s / 2.4 GB
+   * - ``cfec_interleaver``
+     - 3,381
+     - 477 um²
+     - 45%
+     - +1,170.3 / +1,454.8 ps
+     - +8.9 / +30.9 ps
+     - 0
+     - 0
+     - 16 min 12 s / 4.3 GB
 
-Every row was measured with ``make pnr PNR_TOPS=<block>``, except the engine
-bank. The runs of the deskew and the registers were stopped in detailed
-routing and later taken up again from their global routing results, with the same flow call, timing step and report
-script (the RTL and the config had not changed in between). Their run time
-counts from global routing on, and the steps before it took about 26 and 41
-minutes. Its layout ran outside the make targets, before ``make pnr`` existed,
-with the same flow call, timing step and report script. The combiner was laid
-out with 75 ps, two threads and the RTL whose ports are captured on the
-free-running clock, beside test builds and other layouts.
+The rows marked as earlier runs come from the previous release candidate,
+whose RTL and config for those blocks are the same as this release's. Every
+other row was laid out with ``make pnr PNR_TOPS=<block>`` from the RTL of this
+release, except the combiner, which was laid out from the same combiner RTL
+before the other changes of this release were merged. The runs took one to
+three threads each, three to seven at a time
+beside a full-size synthesis, CI runs and test builds, at a load average of 8
+to 30, so their run times are those of a loaded machine.
 
-We run two layouts at a time beside other builds, so the run times are those
-of a loaded machine (load average 20 to 48). The flow takes four threads by
-default, and ``PNR_THREADS`` lowers that when layouts share the machine. The
-hold buffer (``cfec_ram_1r1w``) was laid out with two threads from the RTL of
-this release, beside syntheses and test builds at a load average of 10 to 30. Its run was the first to write the clock latency
-reports, from which the SDC now takes 75 ps. The scheduler, the deframer and
-the interleaver were laid out with two threads each and the RTL of this
-release, two at a time on two cores beside test builds and syntheses.
+Three blocks needed a setup of their own in ``syn/config.mk``:
 
-The minimum input delay of the SDC was 20 ps at first, then 250 ps, then
-100 ps and now 75 ps, and the layouts were made at different values:
-
-- The scheduler, the deframer, the interleaver, the deskew, the registers
-  and the store bypass were laid out with 75 ps.
-- The combiner was laid out again with 75 ps.
-- The hold buffer was laid out with 250 ps, so its input hold paths have not
-  been checked at 75 ps.
-- The aligner was laid out again with 75 ps and the RTL of this release. Its
-  earlier run (6,484 cells, +1,117.2 / +1,447.3 ps setup, +36.5 / +8.8 ps hold,
-  1 h 46 min) was synthesized against 20 ps.
-- The engine bank was synthesized against 20 ps, so its input hold paths were
-  repaired against the smaller delay, which is the stricter check.
-- The output stage's value is not recorded.
-
-Setup depends on none of these values. The engine bank has changed since its
-layout, and the deskew and the interleaver have since
-gained the two bits of a frame's ``REL_THR`` that travel with its data.
-
-The scheduler's worst setup path at both corners runs straight from an input
-to an output (``store_control.zero`` to ``issue.bank_read``). It meets the 40
-percent of the period that the port budgets leave it, but the path continues
-in the two neighbouring units at the top.
+- The window slot is almost all flops in gated tiles. At 40 percent
+  utilization its detailed routing kept thousands of faults between clock nets
+  and flop pins, and an earlier run ended on one M1 spacing fault after three
+  and a half hours. At 30 percent, a placement density of 0.45 and cell
+  padding it routed clean, with 459 faults left after the second iteration.
+- In the scheduler and the arbiter's check stage the router left the clock
+  pin one track from a data pin on M5, a spacing fault that no iteration
+  cleared (two faults each in the first runs). With pins two tracks apart
+  both are clean.
 
 The pins of a block may use M4 to M7, one track apart, because the crossbar
-has about 6,500 ports on 2,000 um². The engine bank and the window slot were
-placed before that setting, so their pins are on M4 and M5 only. With it the
-crossbar placed its pins, and its layout is clean. The crossbar holds no
-register, so its worst path runs from an input to an output
-(``newer_select`` to ``bank_row_marks``) within the 40 percent of the period
-that the port budgets leave it.
+has about 6,500 ports on 2,000 um². The crossbar holds no register, so its
+worst path runs from an input to an output (``newer_select`` to
+``bank_row_marks``) within the 40 percent of the period that the port budgets
+leave it. The scheduler's worst setup path also runs straight from an input to
+an output (``store_control.zero`` to ``issue.bank_read``), and so do the
+store's fill and decode blocks, which hold no register. Those paths continue
+in the neighbouring units at the top.
 
 The combiner failed in clock tree synthesis at 20 ps and again at 75 ps,
 where hold repair stopped at the flow's buffer limit after 649 buffers with
@@ -1318,33 +1343,49 @@ clock and demaps them after that register, so the gate drives only the output
 stage. The erasure zeroes the word after the output register, and only the
 quantizer thresholds reach a gated register from a port, through the compare
 logic. A stopped core's capture registers load nothing, so they are clocked
-but do not toggle. The latency stays at 2 clocks.
+but do not toggle. The latency stays at 2 clocks. Its layout then needed 272
+hold buffers and measured 65.2 ps of BC clock latency to its earliest flop
+(``capture_qam``), below the 75 ps of the SDC.
 
-With that RTL, hold repair in clock tree synthesis found 139 endpoints with
--70.5 ps at worst (``capture_valid``) and fixed them with 272 buffers, and the
-layout is clean. Note that its BC clock latency report gives 65.2 ps to the
-earliest flop (``capture_qam``), below the 75 ps that the SDC takes as the
-smallest measured insertion delay.
+The minimum input delay of the SDC was 20 ps at first, then 250 ps, then
+100 ps and now 75 ps. Every row above was made with 75 ps.
 
-Blocks not yet laid out
-~~~~~~~~~~~~~~~~~~~~~~~
+Blocks not laid out clean
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The last attempts, all with 75 ps and the RTL of this release, ran four or
-five at a time with two threads each, beside a full-size synthesis and test
-builds:
+These blocks have no clean layout of this release:
 
-- ``cfec_commit_arbiter`` (45,408 cells at 41% utilization) passed placement,
-  clock tree synthesis and global routing with +329.7 ps and then +284.6 ps
-  of setup slack at WC on estimated parasitics, and no negative slack. It was
-  stopped in the pin access of detailed routing, after 2 h 10 min, because it
-  could not finish before this release.
-- ``cfec_window_slot`` (10,344 cells at 39%) passed global routing with
-  +394.1 ps. Detailed routing left 4,325 violations after its first iteration
-  and was at 3,480 partway through the second when it was stopped after
-  1 h 10 min. Its earlier run, with pins on M4 and M5 only, was left with one
-  M1 spacing violation between a gated clock net and a flop after three and a
-  half hours of stubborn-tile iterations.
-- ``cfec_tracker`` was stopped in global placement in an earlier run, because
-  its detailed routing had taken 8.3 GB in the run before while less than
-  5 GB of memory was free. It has not been run on this release.
-- ``cfec_synd_store_slot`` has not been run.
+- ``cfec_arbiter_select_stage`` (35,406 cells in the reduced top, 42,002
+  after placement and clock tree synthesis, at 40% utilization) passed
+  global routing with no overflow. Its detailed routing reached 7,457 faults
+  at 60 percent of the first iteration and 11.1 GB, and the out-of-memory
+  killer stopped it, because other builds shared the machine. The whole
+  arbiter before the split was stopped in the pin access of detailed routing
+  in the previous release candidate.
+- ``cfec_synd_store_slot`` (22,986 cells) passed global routing. Its detailed
+  routing was stopped twice by the out-of-memory killer (at 6.2 and 7.8 GB)
+  and taken up again from its global routing result. The third run had not finished detailed routing when this release was made.
+- ``cfec_tracker`` (39,166 cells) passed global routing. Its detailed routing
+  was first stopped to free memory for the full-size synthesis and taken up
+  again from its global routing result. Taken up again beside the other layouts, it
+  was stopped by the out-of-memory killer at 10.7 GB in the first iteration
+  of detailed routing.
+- ``cfec_deskew`` was stopped once by the out-of-memory killer in detailed
+  routing and taken up again from its global routing result. That run routed clean (13,641 cells and 4
+  macros, no fault, no unrouted net, +501.7 / +747.6 ps setup) but left
+  -3.3 ps of hold at BC from a read-side register into a register-file macro,
+  whose clock arrives about 40 ps after the flop's. A rerun from placement
+  with 20 ps and then 5 ps of hold margin stopped at the buffer limit of hold
+  repair in clock tree synthesis, because the input paths at 75 ps then need
+  more buffers than the flow allows.
+- ``cfec_window_lookup`` (6,269 cells) fails in clock tree synthesis. Hold
+  repair found 1,341 endpoints at up to -53.5 ps into its ``row_marks`` and
+  ``col_marks`` registers and stopped at the flow's buffer limit after 1,857
+  buffers. These registers take the crossbar's outputs through one select, so
+  a port can change at 75 ps while their clock arrives later than that.
+- ``cfec_deframer`` and ``cfec_regs`` changed with the counting of a block in
+  one clock and have not been laid out again. Their earlier clean runs are of
+  the previous release candidate.
+
+A run taken up again counts its run time and memory from global routing on,
+with the same flow call, timing step and report script.
