@@ -1302,6 +1302,15 @@ input delay.
      - 0
      - 0
      - 16 min 12 s / 4.3 GB
+   * - ``cfec_deframer``
+     - 6,547
+     - 849 um²
+     - 42%
+     - +939.6 / +1,369.6 ps
+     - +10.2 / +28.9 ps
+     - 0
+     - 0
+     - 14 min 59 s / 2.9 GB
 
 The rows marked as earlier runs come from the previous release candidate,
 whose RTL and config for those blocks are the same as this release's. Every
@@ -1383,9 +1392,10 @@ These blocks have no clean layout of this release:
   ``col_marks`` registers and stopped at the flow's buffer limit after 1,857
   buffers. These registers take the crossbar's outputs through one select, so
   a port can change at 75 ps while their clock arrives later than that.
-- ``cfec_deframer`` and ``cfec_regs`` changed with the counting of a block in
-  one clock and have not been laid out again. Their earlier clean runs are of
-  the previous release candidate.
+- ``cfec_regs`` changed with the counting of a block in one clock, and its
+  run had not finished detailed routing when this release was made (3,216
+  faults after the first iteration). Its earlier clean run is of the previous
+  release candidate.
 
 A run taken up again counts its run time and memory from global routing on,
 with the same flow call, timing step and report script.
