@@ -1311,6 +1311,30 @@ input delay.
      - 0
      - 0
      - 14 min 59 s / 2.9 GB
+   * - ``cfec_regs``
+     - 16,876
+     - 2,310 um²
+     - 43%
+     - +620.6 / +809.7 ps
+     - +24.6 / +27.1 ps
+     - 0
+     - 0
+     - 34 min 1 s / 6.0 GB
+   * - ``cfec_synd_store_slot``
+     - 26,335
+     - 2,977 um²
+     - 43%
+     - +402.7 / +682.5 ps
+     - +47.7 / +37.4 ps
+     - 0
+     - 0
+     - 1 h 14 min 8 s / 8.0 GB from global routing on
+
+The store slot's detailed routing was stopped twice by the out-of-memory
+killer (at 6.2 and 7.8 GB) and taken up again from its global routing result
+with the same flow call, timing step and report script, so its run time and
+memory count from global routing on. Its routing started from 6,076 faults
+and was clean after the fourth iteration.
 
 The rows marked as earlier runs come from the previous release candidate,
 whose RTL and config for those blocks are the same as this release's. Every
@@ -1371,9 +1395,6 @@ These blocks have no clean layout of this release:
   killer stopped it, because other builds shared the machine. The whole
   arbiter before the split was stopped in the pin access of detailed routing
   in the previous release candidate.
-- ``cfec_synd_store_slot`` (22,986 cells) passed global routing. Its detailed
-  routing was stopped twice by the out-of-memory killer (at 6.2 and 7.8 GB)
-  and taken up again from its global routing result. The third run had not finished detailed routing when this release was made.
 - ``cfec_tracker`` (39,166 cells) passed global routing. Its detailed routing
   was first stopped to free memory for the full-size synthesis and taken up
   again from its global routing result. Taken up again beside the other layouts, it
@@ -1392,10 +1413,6 @@ These blocks have no clean layout of this release:
   ``col_marks`` registers and stopped at the flow's buffer limit after 1,857
   buffers. These registers take the crossbar's outputs through one select, so
   a port can change at 75 ps while their clock arrives later than that.
-- ``cfec_regs`` changed with the counting of a block in one clock, and its
-  run had not finished detailed routing when this release was made (3,216
-  faults after the first iteration). Its earlier clean run is of the previous
-  release candidate.
 
 A run taken up again counts its run time and memory from global routing on,
 with the same flow call, timing step and report script.
