@@ -28,6 +28,24 @@ set data_outputs [all_outputs]
 
 set_input_delay -max $input_delay_max -clock clk $data_inputs
 set_input_delay -min $input_delay_min -clock clk $data_inputs
+
+# CROSSBAR INPUTS OF THE LOOKUP
+# The window's lookup takes its marks inputs only through the window's
+# crossbar, which holds no register, from the lookup's own selects and the
+# slots. Their shortest path from a register to the lookup's port is 107.3 ps
+# at BC, in syn_paths_summary_BC.txt of make synth SYN_BUILD=reduced
+# SYN_TOP=cfec_top, with ideal clocks and no wires. We take 80 ps of it on top
+# of the insertion delay. These ports are inputs of no other block.
+set crossbar_delay_min 80
+set crossbar_inputs {}
+foreach port [get_ports -quiet {bank_row_marks* bank_column_marks*}] {
+  if {[get_property $port direction] eq "input"} {
+    lappend crossbar_inputs $port
+  }
+}
+if {[llength $crossbar_inputs] > 0} {
+  set_input_delay -min [expr {$input_delay_min + $crossbar_delay_min}] -clock clk $crossbar_inputs
+}
 set_output_delay -max $output_delay_max -clock clk $data_outputs
 set_output_delay -min $output_delay_min -clock clk $data_outputs
 

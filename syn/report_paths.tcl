@@ -54,6 +54,11 @@ set paths [list \
     [list -from [get_ports -quiet enh_strobe] -to [cells_named {u_tracker/*threshold*}]] \
 ]
 
+# The SDC gives the lookup's marks inputs part of their shortest path from a
+# register, which is timed here at the last pin before the lookup.
+set lookup_marks [get_pins -quiet {u_decoder.u_window.u_lookup/bank_row_marks*
+  u_decoder.u_window.u_lookup/bank_column_marks*}]
+
 set report_dir $::env(REPORTS_DIR)
 set summary [open $report_dir/syn_paths_summary.txt w]
 foreach corner $::env(CORNERS) {
@@ -77,5 +82,29 @@ foreach corner $::env(CORNERS) {
     report_checks -scenes $corner -path_delay max {*}$selection \
       -fields {fanout cap slew} -digits 1 >> $report_dir/syn_paths_$corner.rpt
   }
+
+  # CROSSBAR INPUTS OF THE LOOKUP
+  set label "crossbar to lookup marks (min)"
+  if {[llength $lookup_marks] == 0} {
+    puts $summary [format "%-3s %-36s no such pins" $corner $label]
+    continue
+  }
+  set path [lindex [find_timing_paths -scenes $corner -path_delay min -through $lookup_marks] 0]
+  set arrival ""
+  foreach point [get_property $path points] {
+    set pin [get_full_name [get_property $point pin]]
+    if {![string match u_decoder.u_window.u_lookup/* $pin]} {
+      set arrival [get_property $point arrival]
+    }
+  }
+  if {$arrival eq ""} {
+    puts "error: the $label path has no pin outside the lookup"
+    exit 1
+  }
+  puts $summary [format "%-3s %-36s %9.1f ps at the port  %s -> %s" $corner $label $arrival \
+    [get_full_name [get_property $path startpoint]] \
+    [get_full_name [get_property $path endpoint]]]
+  report_checks -scenes $corner -path_delay min -through $lookup_marks \
+    -fields {fanout cap slew} -digits 1 >> $report_dir/syn_paths_$corner.rpt
 }
 close $summary
