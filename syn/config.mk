@@ -105,5 +105,17 @@ ifneq ($(filter cfec_sched cfec_arbiter_check_stage,$(SYN_TOP)),)
   export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 endif
 
+# HOLD AT THE MACROS
+# The deskew's register-file inputs came out of detailed routing a few
+# picoseconds short of hold after a clean repair on estimated wires, and a
+# margin on every endpoint overflows the buffer limit of the repair in clock
+# tree synthesis. Its repair after global routing keeps 15 ps more at the
+# macros' clock pins only, and the margin is taken off before the block is
+# written, so the final timing uses the SDC alone.
+ifeq ($(SYN_TOP),cfec_deskew)
+  export PRE_GLOBAL_ROUTE_TCL = $(SYN_ROOT)/syn/macro_hold_margin.tcl
+  export POST_GLOBAL_ROUTE_TCL = $(SYN_ROOT)/syn/macro_hold_margin.tcl
+endif
+
 # Other builds share the machine, so the flow gets at most four threads.
 export NUM_CORES := $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
