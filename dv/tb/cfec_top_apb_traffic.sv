@@ -2,18 +2,15 @@ module cfec_top_apb_traffic
   import cfec_pkg::*;
   import cfec_tb_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  presetn,
-    input logic                  in_valid,
-    input logic [ SAMPLES_W-1:0] in_i,
-    input logic [ SAMPLES_W-1:0] in_q,
-    input logic                  enh_strobe,
-    input logic [ FACTORS_W-1:0] enh_factor,
-    input logic [APB_DATA_W-1:0] prdata,
-    input logic                  pready,
-    input logic                  pslverr,
-    input logic                  irq
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 presetn,
+    input logic                 in_valid,
+    input logic [SAMPLES_W-1:0] in_i,
+    input logic [SAMPLES_W-1:0] in_q,
+    input logic                 enh_strobe,
+    input logic [FACTORS_W-1:0] enh_factor,
+    input logic                 irq
 );
   timeunit 1ns; timeprecision 1ps;
 
@@ -403,32 +400,11 @@ module cfec_top_apb_traffic
   task automatic transfer(input logic write, input logic [11:0] address, input logic [31:0] value,
                           input logic [3:0] strobes, output logic [31:0] data, output logic error,
                           input bit at_once = 1'b0);
-    data  = '0;
-    error = 1'b0;
+    bit cut;
     while (!at_once && (!bus_free() || testbench_frame())) @(posedge clk);
-    cfec_top_tb.psel    <= 1'b1;
-    cfec_top_tb.penable <= 1'b0;
-    cfec_top_tb.pwrite  <= write;
-    cfec_top_tb.paddr   <= address;
-    cfec_top_tb.pwdata  <= value;
-    cfec_top_tb.pstrb   <= write ? strobes : 4'h0;
-    cfec_top_tb.pprot   <= 3'($urandom_range(7));
-    @(posedge clk);
-    cfec_top_tb.penable <= 1'b1;
-    do begin
-      @(posedge clk);
-      if (!presetn) begin
-        interrupted = 1'b1;
-        cfec_top_tb.psel    <= 1'b0;
-        cfec_top_tb.penable <= 1'b0;
-        return;
-      end
-    end while (!pready);
-    data  = prdata;
-    error = pslverr;
-    cfec_top_tb.psel    <= 1'b0;
-    cfec_top_tb.penable <= 1'b0;
-    @(posedge clk);
+    cfec_top_tb.u_apb.transfer(write, address, value, write ? strobes : 4'h0, 3'($urandom_range(7)),
+                               1'b1, data, error, cut);
+    if (cut) interrupted = 1'b1;
   endtask
 
   task automatic write_register(input logic [11:0] address, input logic [31:0] value,
@@ -623,14 +599,14 @@ module cfec_top_apb_traffic
 
   // BACK-TO-BACK TRANSFERS
   // A setup phase follows each access phase with no idle clock between, and
-  // every read must return its own register. Each signal is written once per
-  // clock, which the simulator needs.
+  // every read must return its own register.
   task automatic check_back_to_back();
     logic [11:0] address[8];
     logic [31:0] value[8];
     logic        write[8];
-    logic [31:0] data[8];
-    logic        error[8];
+    logic [31:0] data[];
+    logic        error[];
+    bit          cut;
     logic [31:0] shadow;
     shadow = (config_value(2) & ~WRITABLE[2]) | (32'($urandom()) & WRITABLE[2]);
     address = '{ADDR_CFG + 12'h8, ADDR_CFG + 12'h8, ADDR_ID, 12'h024, ADDR_BUILD,
@@ -638,38 +614,11 @@ module cfec_top_apb_traffic
     value = '{shadow, 32'h0, 32'h0, 32'h0, 32'h0, config_value(2), 32'h0, 32'h0};
     write = '{1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0};
     while (!bus_free() || testbench_frame()) @(posedge clk);
-    cfec_top_tb.psel    <= 1'b1;
-    cfec_top_tb.penable <= 1'b0;
-    cfec_top_tb.pwrite  <= write[0];
-    cfec_top_tb.paddr   <= address[0];
-    cfec_top_tb.pwdata  <= value[0];
-    cfec_top_tb.pstrb   <= write[0] ? 4'hF : 4'h0;
-    for (int k = 0; k < 8; k++) begin
-      @(posedge clk);
-      cfec_top_tb.penable <= 1'b1;
-      do begin
-        @(posedge clk);
-        if (!presetn) begin
-          interrupted = 1'b1;
-          cfec_top_tb.psel    <= 1'b0;
-          cfec_top_tb.penable <= 1'b0;
-          return;
-        end
-      end while (!pready);
-      data[k]  = prdata;
-      error[k] = pslverr;
-      if (k < 7) begin
-        cfec_top_tb.penable <= 1'b0;
-        cfec_top_tb.pwrite  <= write[k+1];
-        cfec_top_tb.paddr   <= address[k+1];
-        cfec_top_tb.pwdata  <= value[k+1];
-        cfec_top_tb.pstrb   <= write[k+1] ? 4'hF : 4'h0;
-      end else begin
-        cfec_top_tb.psel    <= 1'b0;
-        cfec_top_tb.penable <= 1'b0;
-      end
+    cfec_top_tb.u_apb.back_to_back(write, address, value, 1'b1, data, error, cut);
+    if (cut) begin
+      interrupted = 1'b1;
+      return;
     end
-    @(posedge clk);
     compared["back-to-back transfers"]++;
     if (data[1] != shadow) fail($sformatf("back-to-back CFG_DESKEW reads %h after a write of %h", data[1], shadow));
     if (data[2] != 32'hCFEC_0001) fail($sformatf("back-to-back ID reads %h", data[2]));

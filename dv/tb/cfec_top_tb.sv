@@ -63,6 +63,21 @@ module cfec_top_tb;
   logic                  pslverr;
   logic                  irq;
 
+  cfec_apb_driver u_apb (
+      .clk    (clk),
+      .presetn(presetn),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
   cfec_top u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -316,39 +331,15 @@ module cfec_top_tb;
   else fail("control output unknown");
 
   // APB DRIVER
-  task automatic apb_transfer(input logic write, input logic [11:0] address,
-                              input logic [31:0] value, output logic [31:0] data,
-                              output logic error);
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= write;
-    paddr   <= address;
-    pwdata  <= value;
-    pstrb   <= 4'hF;
-    pprot   <= 3'b000;
-    @(posedge clk);
-    penable <= 1'b1;
-    do @(posedge clk); while (!pready);
-    data  = prdata;
-    error = pslverr;
-    psel    <= 1'b0;
-    penable <= 1'b0;
-
-    // Back-to-back transfers started from a loop can lose a nonblocking write
-    // in this simulator, so every transfer ends with an idle clock.
-    @(posedge clk);
-  endtask
-
   task automatic apb_write(input logic [11:0] address, input logic [31:0] value);
-    logic [31:0] data;
     logic error;
-    apb_transfer(1'b1, address, value, data, error);
+    u_apb.write(address, value, 4'hF, error);
     if (error) fail($sformatf("APB write of %h raised pslverr", address));
   endtask
 
   task automatic apb_read(input logic [11:0] address, output logic [31:0] data);
     logic error;
-    apb_transfer(1'b0, address, 32'h0, data, error);
+    u_apb.read(address, data, error);
     if (error) fail($sformatf("APB read of %h raised pslverr", address));
   endtask
 
@@ -942,26 +933,20 @@ module cfec_top_tb;
     int applied;
     bit resynced;
 
-    scoreboard        = new();
-    errors            = 0;
-    clock_count       = 0;
-    datapath_hold     = 1'b1;
-    model_rst_n       = 1'b0;
-    model_presetn     = 1'b0;
-    presetn_notice    = 1'b0;
-    model_notice      = 1'b0;
-    frame_end_clock   = -1;
-    last_frame_end    = -1;
-    model_open        = 1'b0;
-    rst_n             = 1'b0;
-    presetn           = 1'b0;
-    psel              = 1'b0;
-    penable           = 1'b0;
-    pwrite            = 1'b0;
-    paddr             = '0;
-    pwdata            = '0;
-    pstrb             = '0;
-    pprot             = '0;
+    scoreboard      = new();
+    errors          = 0;
+    clock_count     = 0;
+    datapath_hold   = 1'b1;
+    model_rst_n     = 1'b0;
+    model_presetn   = 1'b0;
+    presetn_notice  = 1'b0;
+    model_notice    = 1'b0;
+    frame_end_clock = -1;
+    last_frame_end  = -1;
+    model_open      = 1'b0;
+    rst_n           = 1'b0;
+    presetn         = 1'b0;
+    u_apb.idle();
     in_valid          = 1'b0;
     in_i              = '0;
     in_q              = '0;

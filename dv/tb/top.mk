@@ -13,6 +13,7 @@ TEST_NAME := top_n$(N)$(if $(TOP_SV),_stub)
 TEST_SV := $(if $(TOP_SV),+define+CFEC_N=$(N) rtl/cfec_pkg.sv $(TOP_SV),-f $(BUILD_LIST) -f rtl/cfec_checkers.f) \
 	dv/tb/top.vlt \
 	dv/tb/cfec_tb_pkg.sv \
+	dv/tb/cfec_apb_driver.sv \
 	dv/tb/cfec_top_tb.sv \
 	dv/tb/cfec_top_apb_traffic.sv
 TEST_C := dv/model/cfec_code.c \

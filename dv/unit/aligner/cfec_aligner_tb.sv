@@ -264,6 +264,27 @@ module cfec_aligner_tb;
     end
   endtask
 
+  // RESTART
+  task automatic restart(bit through_enable, bit expect_drained, bit apply_lane);
+    @(negedge clk);
+    if (apply_lane) check_apply_lane();
+    else check_lane();
+    if (through_enable) cfg.core_enable[1] = 1'b0;
+    else rst_n = 1'b0;
+    soft_word.valid = 1'b0;
+    repeat (RESTART_CYCLES) begin
+      @(negedge clk);
+      if (apply_lane) check_apply_lane();
+      else check_lane();
+    end
+    if (expect_drained && reference.expected.size() != 0) begin
+      fail("the reset cut a frame short in the reference");
+    end
+    reference.expected.delete();
+    rst_n = 1'b1;
+    cfg.core_enable[1] = 1'b1;
+  endtask
+
   task automatic run(int index);
     bit qam;
     bit three_core;
@@ -288,19 +309,7 @@ module cfec_aligner_tb;
     locks_lost_seen = 0;
 
     // Alternate runs restart through the datapath reset and through the core enable
-    @(negedge clk);
-    check_lane();
-    if (index % 2 == 0) rst_n = 1'b0;
-    else cfg.core_enable[1] = 1'b0;
-    soft_word.valid = 1'b0;
-    repeat (RESTART_CYCLES) begin
-      @(negedge clk);
-      check_lane();
-    end
-    if (reference.expected.size() != 0) fail("the reset cut a frame short in the reference");
-    reference.expected.delete();
-    rst_n = 1'b1;
-    cfg.core_enable[1] = 1'b1;
+    restart(index % 2 == 1, 1'b1, 1'b0);
 
     for (int clock = 0; clock < clocks;) begin
       @(negedge clk);
@@ -369,18 +378,9 @@ module cfec_aligner_tb;
     build_stream(1'b1, 1'b0, 6, FRAMES, flip_ppm);
     clocks = stream.size() / symbols_per_clock(1'b1);
 
-    @(negedge clk);
-    check_lane();
-    rst_n = 1'b0;
-    soft_word.valid = 1'b0;
-    repeat (RESTART_CYCLES) begin
-      @(negedge clk);
-      check_lane();
-    end
-    reference.expected.delete();
-    rst_n = 1'b1;
+    restart(1'b0, 1'b0, 1'b0);
     run_frames = 0;
-    id_frames = -1;
+    id_frames  = -1;
 
     for (int clock = 0; clock < clocks; clock++) begin
       @(negedge clk);
@@ -478,16 +478,7 @@ module cfec_aligner_tb;
     locks_lost_seen = 0;
     cut_unlocks = 0;
 
-    @(negedge clk);
-    check_lane();
-    rst_n = 1'b0;
-    soft_word.valid = 1'b0;
-    repeat (RESTART_CYCLES) begin
-      @(negedge clk);
-      check_lane();
-    end
-    reference.expected.delete();
-    rst_n = 1'b1;
+    restart(1'b0, 1'b0, 1'b0);
     design_lock_words = -1;
 
     // Reset points
@@ -719,16 +710,7 @@ module cfec_aligner_tb;
     boundary = entered.size();
     enter_words(new_qam, new_three, 1, stream.size() / symbols_per_clock(new_qam) - 1);
 
-    @(negedge clk);
-    check_apply_lane();
-    rst_n = 1'b0;
-    soft_word.valid = 1'b0;
-    repeat (RESTART_CYCLES) begin
-      @(negedge clk);
-      check_apply_lane();
-    end
-    reference.expected.delete();
-    rst_n = 1'b1;
+    restart(1'b0, 1'b0, 1'b1);
 
     // Idle clocks come anywhere, and in runs of up to APPLY_GAP next to the
     // last old word and the first new one

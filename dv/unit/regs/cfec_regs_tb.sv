@@ -57,6 +57,21 @@ module cfec_regs_tb;
   cfec_cfg_if cfg ();
   cfec_status_if status ();
 
+  cfec_apb_driver u_apb (
+      .clk    (clk),
+      .presetn(presetn),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
   cfec_regs u_dut (
       .clk    (clk),
       .presetn(presetn),
@@ -94,38 +109,16 @@ module cfec_regs_tb;
   end
 
   // APB REQUESTER
-  // Every transfer ends with one idle clock. Verilator 5.052 can lose the later
-  // of two nonblocking writes to one signal in one time step when they come
-  // from tasks called in a loop, so no signal is written twice per clock.
-  task automatic transfer(input logic write, input logic [11:0] address, input logic [31:0] value,
-                          input logic [3:0] strobes, output logic [31:0] data, output logic error);
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= write;
-    paddr   <= address;
-    pwdata  <= value;
-    pstrb   <= strobes;
-    @(posedge clk);
-    penable <= 1'b1;
-    do @(posedge clk); while (!pready);
-    data  = prdata;
-    error = pslverr;
-    psel    <= 1'b0;
-    penable <= 1'b0;
-    @(posedge clk);
-  endtask
-
   task automatic write_register(input logic [11:0] address, input logic [31:0] value,
                                 input logic [3:0] strobes = 4'hF);
-    logic [31:0] data;
     logic error;
-    transfer(1'b1, address, value, strobes, data, error);
+    u_apb.write(address, value, strobes, error);
     if (error) fail($sformatf("write of %h raised pslverr", address));
   endtask
 
   task automatic read_register(input logic [11:0] address, output logic [31:0] data);
     logic error;
-    transfer(1'b0, address, 32'h0, 4'h0, data, error);
+    u_apb.read(address, data, error);
     if (error) fail($sformatf("read of %h raised pslverr", address));
   endtask
 
@@ -258,19 +251,14 @@ module cfec_regs_tb;
   // A write whose access clock carries a status event
   task automatic write_with_event(input logic [11:0] address, input logic [31:0] value,
                                   input string event_name);
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= 1'b1;
-    paddr   <= address;
-    pwdata  <= value;
-    pstrb   <= 4'hF;
-    @(posedge clk);
-    penable <= 1'b1;
+    logic [31:0] data;
+    logic error;
+    bit cut;
+    u_apb.start(1'b1, address, value, 4'hF, 3'b000);
     set_event(event_name, 1'b1);
-    @(posedge clk);
+    u_apb.complete(1'b0, data, error, cut);
     set_event(event_name, 1'b0);
-    psel    <= 1'b0;
-    penable <= 1'b0;
+    u_apb.release_bus();
     @(posedge clk);
   endtask
 
@@ -372,7 +360,7 @@ module cfec_regs_tb;
     foreach (addresses[index]) begin
       logic [31:0] data;
       logic error;
-      transfer(1'b0, addresses[index], 32'h0, 4'h0, data, error);
+      u_apb.read(addresses[index], data, error);
       if (!error || data != 0) begin
         fail($sformatf("unmapped %h read %h with pslverr %0d", addresses[index], data, error));
       end
@@ -600,23 +588,17 @@ module cfec_regs_tb;
     pulse("truncation");
     // A transfer started in reset does not complete
     presetn <= 1'b0;
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= 1'b0;
-    paddr <= ADDR_ID;
-    @(posedge clk);
-    penable <= 1'b1;
+    u_apb.start(1'b0, ADDR_ID, 32'h0, 4'h0, 3'b000);
     completed = 1'b0;
     repeat (5) begin
       @(posedge clk);
       if (pready) completed = 1'b1;
     end
     if (completed) fail("pready high in presetn");
-    psel <= 1'b0;
-    penable <= 1'b0;
+    u_apb.release_bus();
     presetn <= 1'b1;
     // An access in the first clock after reset
-    transfer(1'b0, ADDR_ID, 32'h0, 4'h0, data, error);
+    u_apb.read(ADDR_ID, data, error);
     if (data != 32'hCFEC_0001 || error) fail("first access after presetn failed");
     check_reset_values();
   endtask
@@ -628,13 +610,7 @@ module cfec_regs_tb;
     errors = 0;
     clock_count = 0;
     presetn = 1'b0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
-    pstrb = '0;
-    pprot = '0;
+    u_apb.idle();
     next_block = no_block();
     status.block_decoded = 1'b0;
     status.frame_boundary = 1'b0;

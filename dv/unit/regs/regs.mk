@@ -8,6 +8,7 @@ TEST_SV := rtl/cfec_pkg.sv \
 	rtl/control/cfec_regs.sv \
 	rtl/checkers/cfec_regs_checker.sv \
 	dv/unit/regs/regs.vlt \
+	dv/tb/cfec_apb_driver.sv \
 	dv/unit/regs/cfec_regs_tb.sv
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../../verilator.mk
