@@ -63,20 +63,7 @@ module cfec_top_tb;
   logic                  pslverr;
   logic                  irq;
 
-  cfec_apb_driver u_apb (
-      .clk    (clk),
-      .presetn(presetn),
-      .psel   (psel),
-      .penable(penable),
-      .pwrite (pwrite),
-      .paddr  (paddr),
-      .pwdata (pwdata),
-      .pstrb  (pstrb),
-      .pprot  (pprot),
-      .prdata (prdata),
-      .pready (pready),
-      .pslverr(pslverr)
-  );
+  cfec_apb_driver u_apb (.*);
 
   cfec_top u_dut (
       .clk          (clk),

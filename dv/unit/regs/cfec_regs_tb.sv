@@ -57,20 +57,7 @@ module cfec_regs_tb;
   cfec_cfg_if cfg ();
   cfec_status_if status ();
 
-  cfec_apb_driver u_apb (
-      .clk    (clk),
-      .presetn(presetn),
-      .psel   (psel),
-      .penable(penable),
-      .pwrite (pwrite),
-      .paddr  (paddr),
-      .pwdata (pwdata),
-      .pstrb  (pstrb),
-      .pprot  (pprot),
-      .prdata (prdata),
-      .pready (pready),
-      .pslverr(pslverr)
-  );
+  cfec_apb_driver u_apb (.*);
 
   cfec_regs u_dut (
       .clk    (clk),
