@@ -801,10 +801,6 @@ The deskew counts time in valid clocks. These rules fix the edges:
   latest start of F written within the skew limit after it sets the time t,
   and frame F+1 is read at t plus one frame length plus ``READ_MARGIN``. The
   read side sends nothing while it synchronizes.
-- The read side counts as synchronized from the read time of frame F+1 on.
-  Until then ``STATUS.DESKEW_SYNCED`` is low, an apply loads in the next
-  clock and ``CTRL.RESYNC`` has no effect, also once the read time of F+1 is
-  fixed.
 - The lead that enters the spread is taken from the newest frame start that
   the lane wrote before the read time of R, which must be of frame R-1, R or
   R+1. It is the read time minus the valid clock of that start, less one frame
@@ -832,7 +828,6 @@ The deskew counts time in valid clocks. These rules fix the edges:
   overhead word of the missed start entered.
 - The first frame after the initial synchronization also carries the
   discontinuity mark.
-- ``CTRL.RESYNC`` while the read side is not synchronized has no effect.
 - A lane that is locked with a frame count takes part in the late-lane rule
   even before its core ID is accepted.
 - After a resynchronization, the search for frame F looks only at frame starts
@@ -848,6 +843,103 @@ The deskew counts time in valid clocks. These rules fix the edges:
   at the load boundary keeps the old value. The change of modulation or core
   count then sends the aligners to hunt, and the data clocks they no longer
   write are substituted.
+
+Synchronized state
+~~~~~~~~~~~~~~~~~~
+
+The read side is either synchronized or not, and ``STATUS.DESKEW_SYNCED``
+shows which in every clock. The state decides when an apply loads and whether
+``CTRL.RESYNC`` has an effect. Its edges are counted in clocks, idle ones
+included, and a valid clock is placed in the clock in which the read side
+takes it (see Configuration and apply).
+
+- The read side enters the synchronized state in the clock after the frame
+  boundary that precedes the read time of frame F+1. Without idle clocks in
+  between, that is the read time of F+1. Idle clocks between that boundary
+  and the read time are synchronized clocks.
+- Every frame R that a synchronized read side decides has a decision clock,
+  the clock in which the read side takes the third valid clock after the read
+  time of R. The automatic rules are judged on the read time, and
+  ``CTRL.RESYNC`` joins the decision up to the decision clock.
+- When the decision of frame R is to resynchronize, the read side leaves the
+  synchronized state in the clock after the decision clock of R, and frame R
+  is not read. Idle clocks after the decision clock are not synchronized.
+- The read side is not synchronized in a clock in which ``rst_n`` is low, and
+  no such clock is a frame boundary. After ``rst_n`` rises, the read side
+  synchronizes and enters the synchronized state as after a
+  resynchronization.
+
+``CTRL.APPLY`` and ``CTRL.RESYNC`` are taken in the clock after the access
+phase of their write. These rules depend on the state in the clock a request is
+taken:
+
+- A ``CTRL.RESYNC`` taken in a synchronized clock joins the decision of the
+  first frame whose decision clock is that clock or a later one, and that
+  frame is not read. Any number of requests and automatic rules that meet in
+  one decision make one resynchronization. A ``CTRL.RESYNC`` taken in a clock
+  that is not synchronized has no effect.
+- An apply loads in the first clock, from the one in which it is taken, that
+  is a frame boundary or is not synchronized. An apply taken between the read
+  time of R and a decision clock that resynchronizes therefore loads in the
+  clock after that decision clock.
+- An apply that loads before the frame boundary that precedes the read time
+  of F+1 governs the search and every frame from F+1 on, and the read time of
+  F+1 stays as the synchronization fixed it. An apply that loads in that
+  boundary clock is a load at a frame boundary, so F+1 is decided and read
+  with the old set.
+
+For example, take a run without idle clocks in which the frame boundary that
+precedes the read time of F+1 is clock 1000. The read side is synchronized
+from clock 1001, the read time of F+1. The decision clock of F+1 is 1004, and
+no automatic rule resynchronizes there.
+Each row gives the outcome of a single apply or a single ``CTRL.RESYNC``
+taken in that clock with no other request.
+
+.. list-table:: Entering the synchronized state
+   :header-rows: 1
+
+   * - Clock
+     - ``DESKEW_SYNCED``
+     - Apply taken
+     - ``CTRL.RESYNC`` taken
+   * - 997 to 999
+     - 0
+     - loads in the same clock, and F+1 is decided and read with the new set
+     - no effect
+   * - 1000 (frame boundary)
+     - 0
+     - loads in 1000, and F+1 is decided and read with the old set
+     - no effect
+   * - 1001 (read time of F+1) to 1004 (decision clock of F+1)
+     - 1
+     - loads at the frame boundary that precedes the read time of F+2
+     - joins the decision of F+1 in 1004, and the read side is not
+       synchronized from 1005
+   * - 1005
+     - 1
+     - loads at the frame boundary that precedes the read time of F+2
+     - joins the decision of F+2
+
+Later in the same run, frame R has its read time in clock 2000, so its frame
+boundary is clock 1999 and its decision clock is 2003. The lost rule
+resynchronizes at R, so the read side is not synchronized from clock 2004.
+
+.. list-table:: Leaving the synchronized state
+   :header-rows: 1
+
+   * - Clock
+     - ``DESKEW_SYNCED``
+     - Apply taken
+     - ``CTRL.RESYNC`` taken
+   * - 2000 (read time of R) to 2003 (decision clock of R)
+     - 1
+     - loads in 2004, and the new set governs the search and the frames from
+       the next F+1 on
+     - joins the decision of R, which makes one resynchronization
+   * - 2004 to 2008
+     - 0
+     - loads in the same clock, with the same outcome as in 2004
+     - no effect
 
 Interleaver
 -----------
@@ -891,11 +983,14 @@ Configuration and apply
 -----------------------
 
 Every field of the CFG registers is shadowed. Software writes the shadow set and
-then ``CTRL.APPLY``. The active set takes the shadow values at the next frame
-boundary of the deskew read side, or in the next clock while the read side is
-not synchronized, and ``STATUS.APPLY_PENDING`` is high until then. A shadow
-write in the same clock as the load is not taken into that load. A second apply
-while one is pending changes nothing.
+then ``CTRL.APPLY``. The apply is taken in the clock after the access phase of
+the write, and the active set takes the shadow values in the first clock from
+then on that is a frame boundary of the deskew read side or in which the read
+side is not synchronized (see Synchronized state). ``STATUS.APPLY_PENDING`` is
+high from the clock in which the apply is taken up to and including the load
+clock. A shadow write in the same clock as the load is not taken into that
+load. A write of ``CTRL.APPLY`` whose access phase falls in a clock in which an
+apply is pending, the load clock included, changes nothing.
 
 A sample word is demapped, quantized and framed with the active set of the
 clock in which it enters the sample ports, so a set loaded in clock L governs
@@ -948,7 +1043,8 @@ return zero with ``pslverr`` set, and writes to them are ignored with
 ``pslverr`` set. Writes to read-only registers and bits are ignored without an
 error.
 ``pstrb`` is honoured on RW registers. ``pready`` is high outside reset, so
-every transfer takes two clocks.
+every transfer takes two clocks. A read returns the register as it stands in
+the setup phase of the transfer.
 
 .. list-table::
    :header-rows: 1
@@ -973,9 +1069,10 @@ every transfer takes two clocks.
    * - 0x00C
      - STATUS
      - RO
-     - [0] APPLY_PENDING, [1] DESKEW_SYNCED, [7:4] LANE_LOCKED per physical
-       core, [11:8] CORE_FAULT, [15:12] ID_ALARM, [23:16] accepted core ID of
-       physical core p at [17+2p:16+2p]
+     - [0] APPLY_PENDING, [1] DESKEW_SYNCED (the read side is synchronized,
+       see Synchronized state), [7:4] LANE_LOCKED per physical core, [11:8]
+       CORE_FAULT, [15:12] ID_ALARM, [23:16] accepted core ID of physical core
+       p at [17+2p:16+2p]
    * - 0x010
      - CFG_MODE
      - RW
@@ -1160,3 +1257,7 @@ Where requests meet
      - cannot happen, because a slot is filled only after its drain has read it
    * - CTRL.RESYNC and an automatic resynchronization
      - one resynchronization
+   * - CTRL.RESYNC taken in the decision clock of a frame
+     - the request joins that decision
+   * - an apply taken in the clock after a decision clock that resynchronizes
+     - the apply loads in that clock
