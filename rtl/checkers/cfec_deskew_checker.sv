@@ -16,6 +16,8 @@ module cfec_deskew_checker
     input logic [CORES-1:0]                read_enable,
     input logic [CORES-1:0][WRITTEN_W-1:0] read_written,
     input logic                            synced,
+    input logic                            resync_decided,
+    input logic                            resync_pending,
     input logic                            skew_overflow,
     input logic                            resync,
     input logic                            frame_boundary,
@@ -53,6 +55,35 @@ module cfec_deskew_checker
   a_boundary_on_valid_clock :
   assert property (@(posedge clk) disable iff (!rst_n) frame_boundary |-> tick)
   else $error("frame boundary outside a valid clock");
+
+  // SYNCHRONIZED STATE
+  logic synced_before;
+  logic boundary_before;
+  logic reset_before;
+
+  always_ff @(posedge clk) begin
+    synced_before   <= synced;
+    boundary_before <= frame_boundary;
+    reset_before    <= !rst_n;
+  end
+
+  a_synced_after_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && synced && !synced_before |-> boundary_before)
+  else $error("read side synchronized without a frame boundary before");
+
+  a_unsynced_at_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) started && resync_decided |-> !synced)
+  else $error("read side still synchronized after a decision to resynchronize");
+
+  a_leave_only_at_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && !reset_before && synced_before && !synced |-> resync_decided)
+  else $error("read side left the synchronized state without a decision");
+
+  a_request_dropped_unsynced :
+  assert property (@(posedge clk) disable iff (!rst_n) started && !synced_before |-> !resync_pending)
+  else $error("resynchronization request kept while not synchronized");
 
   // READS
   // A frame starts only after the one before it has been read completely
@@ -161,6 +192,8 @@ bind cfec_deskew cfec_deskew_checker u_checker (
     .read_enable    (read_enable),
     .read_written   (u_read.read_written),
     .synced         (deskew_synced),
+    .resync_decided (u_read.resync_decided),
+    .resync_pending (u_read.resync_pending),
     .skew_overflow  (skew_overflow),
     .resync         (resync),
     .frame_boundary (frame_boundary),

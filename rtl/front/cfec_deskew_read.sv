@@ -283,9 +283,10 @@ module cfec_deskew_read
     end
   end
 
+  // A clock with rst_n low takes nothing, so it is never a boundary
   always_comb begin
     frame_boundary = 1'b0;
-    if (tick) begin
+    if (tick && rst_n) begin
       case (state)
         DELAY: frame_boundary = countdown == COUNTDOWN_W'(2);
         RUN: frame_boundary = position == frame_length - 1'b1;
@@ -294,7 +295,12 @@ module cfec_deskew_read
     end
   end
 
-  assign synced = state == RUN;
+  // The read side stops counting as synchronized once a decision to
+  // resynchronize is known, a clock after the decision stage, so that an
+  // apply taken from then on loads at once and a late request is dropped.
+  logic leaving;
+
+  assign synced = rst_n && state == RUN && !leaving;
 
   // STAGE 0: SNAPSHOT AT THE READ TIME OF DATA CLOCK 0
   logic frame_tick;
@@ -595,6 +601,7 @@ module cfec_deskew_read
   // The decision is final once stage 3 holds it, a few valid clocks before
   // the act stage, so the interleaver hears of it as early as possible.
   assign resync_decided = s3_loaded && resync_now;
+  assign leaving = s3_valid && resync_now;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -608,7 +615,8 @@ module cfec_deskew_read
     end else if (tick) begin
       s3_valid <= s2_valid;
       if (s2_valid) begin
-        resync_now <= rule_late || rule_lag || rule_lost || resync_pending;
+        // A request taken in the decision clock itself still joins it
+        resync_now <= rule_late || rule_lag || rule_lost || resync_pending || resync_request;
         s3_overflow <= within_limit ? '0 : s2_unservable;
         s3_served <= s2_served;
         s3_physical_served <= s2_usable;
@@ -642,7 +650,7 @@ module cfec_deskew_read
     end else begin
       skew_overflow <= 1'b0;
       resync <= 1'b0;
-      if (state != RUN) begin
+      if (!synced) begin
         resync_pending <= 1'b0;
       end else if (resync_request) begin
         resync_pending <= 1'b1;
