@@ -257,6 +257,11 @@ the line stops leaves in the idle clocks.
      - ``deskew_n32``, ``interleaver_n32``, ``interleaver_n128``
      - ``c_report_after_frame``, ``c_flush_after_write``,
        ``c_flush_after_decision``
+   * - synchronized state entered only after a frame boundary and left only
+       in the clock after a decision to resynchronize, and no request kept
+       while not synchronized (assertions of ``cfec_deskew_checker``)
+     - ``deskew_n32``, ``deskew_n128``, every top-level test
+     -
 
 Interleaver
 ^^^^^^^^^^^
@@ -667,9 +672,10 @@ reaches:
 - ``top_qpsk_apply_first_read_n32`` writes an apply, and
   ``top_qpsk_resync_first_read_n32`` and
   ``top_qpsk_resync_first_read_skew_n32`` write ``CTRL.RESYNC``, after the
-  read side has fixed the read time of its first frame and before it reads
-  that frame. The read side is not synchronized until that read, so the apply
-  loads in the next clock and the resynchronization request is dropped. The
+  read side has fixed the read time of its first frame and well before the
+  frame boundary that precedes it. The read side is not synchronized until
+  the clock after that boundary, so the apply loads in the next clock and the
+  resynchronization request is dropped. The
   first resync case does this after ``rst_n`` and the second after the
   late-lane rule has resynchronized, and both fail if the model counts more
   resynchronizations than the case allows (``expect_resyncs_max``).

@@ -199,6 +199,6 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Proof times on a small machine | `make formal` runs at most as many tasks as there are cores, each with a limit of 600 s, and a task that reaches it fails. At a load average of about 30 the store tasks took up to 549 s, so a busy two-core machine can still reach the limit. |
 | ID bound at the unsynchronized timer | the model checks core IDs only at synchronized frame decisions, so the ID bound at boundaries of the unsynchronized timer is checked only by `deskew_n32` and by the absence of `ID_ALARM` in `top_qpsk_gap_apply*_n32`. A stopped core's aligner starts in hunt when it is enabled again, in the design and the model, and six cases check that `ID_ALARM` stays clear when it is (`top_qpsk_core_count_return_n32`, `top_qam16_core_count_return_n32`, `top_qpsk_core_swap_noise_n32`, `top_qpsk_core_swap_id_n32`, `top_qam16_core_swap_skew_n32`, `top_qpsk_presetn_at_load_n32`). |
 | Stopped port with many idle clocks | a stopped port's lock is held over the idle clocks between an apply's boundary and the frame's read time. Only the deskew unit case stops a core with 8 or more idle clocks there, and no top-level case does. |
-| Edges of the first read after a synchronization | the model counts the read side as synchronized from the read time of the first frame, as the specification says, but after a resynchronization it leaves the synchronized state at its own decision clock, 8 clocks before the design. No case places an apply or `CTRL.RESYNC` within a few clocks of either edge, so those clocks are not checked. |
+| Edges of the synchronized state | the specification fixes both edges in clocks (Synchronized state, under Deskew and lane reorder), and the design follows it. The model still decides a frame at its read time, so it leaves the synchronized state before the design's decision clock and gives a `CTRL.RESYNC` taken between the read time and the decision clock to the next frame. It also counts as synchronized from the read time of the first frame rather than from the clock after the boundary before it, which differs only with idle clocks in between. No case places an apply or `CTRL.RESYNC` within a few clocks of either edge, so those clocks are checked only by the assertions of the deskew checker. |
 | Counters across a lone datapath reset | a block whose drain `rst_n` cuts short is never counted, by the rule of the specification. No top-level case compares the counters across a lone `rst_n`. |
 | Drawn mixes without resets | the draws of mixes 35 to 46 vary modulation, core count, skews, idle clocks and APB traffic, but the draw has no reset, so resets around applies are covered only by the directed cases. |
