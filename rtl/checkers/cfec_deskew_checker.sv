@@ -60,11 +60,13 @@ module cfec_deskew_checker
   logic synced_before;
   logic boundary_before;
   logic reset_before;
+  logic pending_before;
 
   always_ff @(posedge clk) begin
     synced_before   <= synced;
     boundary_before <= frame_boundary;
     reset_before    <= !rst_n;
+    pending_before  <= resync_pending;
   end
 
   a_synced_after_boundary :
@@ -82,8 +84,9 @@ module cfec_deskew_checker
   else $error("read side left the synchronized state without a decision");
 
   a_request_dropped_unsynced :
-  assert property (@(posedge clk) disable iff (!rst_n) started && !synced_before |-> !resync_pending)
-  else $error("resynchronization request kept while not synchronized");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && !synced_before && !pending_before |-> !resync_pending)
+  else $error("resynchronization request taken while not synchronized");
 
   // READS
   // A frame starts only after the one before it has been read completely

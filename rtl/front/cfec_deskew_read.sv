@@ -650,9 +650,9 @@ module cfec_deskew_read
     end else begin
       skew_overflow <= 1'b0;
       resync <= 1'b0;
-      if (!synced) begin
+      if (state != RUN) begin
         resync_pending <= 1'b0;
-      end else if (resync_request) begin
+      end else if (resync_request && !leaving) begin
         resync_pending <= 1'b1;
       end
       if (tick && s3_valid) begin
