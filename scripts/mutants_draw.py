@@ -75,7 +75,7 @@ TESTS = {
     "rtl/decoder/cfec_window_select.sv": "window_n32",
     "rtl/decoder/cfec_synd_store_slot.sv": "proof_n8",
     "rtl/decoder/cfec_synd_store_entry.sv": "proof_n8",
-    "rtl/decoder/cfec_synd_store_bypass.sv": "proof_n8",
+    "rtl/decoder/cfec_synd_store_bypass.sv": "decoder_errors_n32",
     "rtl/decoder/cfec_arbiter_budget.sv": "arbiter_budget",
     "rtl/decoder/cfec_arbiter_budget_lane.sv": "arbiter_budget",
     "rtl/decoder/cfec_arbiter_commit_ports.sv": "arbiter_n32",
