@@ -116,6 +116,8 @@ module cfec_commit_arbiter_tb;
   // clock of the next issue slot.
   longint expected_flips [longint];
   longint expected_crosses [longint];
+  longint expected_row_view [longint];
+  longint expected_column_view [longint];
   int     decoded_count;
 
   function automatic longint flip_key(int slot, int row, int column);
@@ -130,6 +132,8 @@ module cfec_commit_arbiter_tb;
     bit w0_expected;
     expected_flips.delete();
     expected_crosses.delete();
+    expected_row_view.delete();
+    expected_column_view.delete();
     w0_expected = 1'b0;
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int lane = 0; lane < BANK_LANES; lane++) begin
@@ -155,9 +159,11 @@ module cfec_commit_arbiter_tb;
           base = model.reads[number].base;
           if (decode.row_part[index]) begin
             expected_flips[flip_key(base + bank, entry, offset)]++;
+            expected_row_view[flip_key(base + bank, entry, offset)]++;
             expected_crosses[cross_key(base + bank + 1, offset)]++;
           end else begin
             expected_flips[flip_key(base + bank + SLOTS - 1, offset, entry)]++;
+            expected_column_view[flip_key(base + bank + SLOTS - 1, offset, entry)]++;
             if (bank == 0) w0_expected = 1'b1;
             else expected_crosses[cross_key(base + bank + STORES - 1, offset)]++;
           end
@@ -192,6 +198,46 @@ module cfec_commit_arbiter_tb;
     end
     foreach (expected_flips[key]) begin
       if (expected_flips[key] != 0) fail($sformatf("read %0d flip %0d missing", number, key));
+    end
+
+    // Slot views
+    // The window takes these instead of the ports, so they must hold the same
+    // flips, row parts and column parts apart, in any order within a slot.
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int index = 0; index < COMMIT_BUDGET; index++) begin
+        if (flips.row_flip_valid[slot][index]) begin
+          longint key;
+          key = flip_key(slot, int'(flips.row_flip_row[slot][index]),
+                         int'(flips.row_flip_column[slot][index]));
+          if (!expected_row_view.exists(key) || expected_row_view[key] == 0) begin
+            fail($sformatf("read %0d slot %0d row-part view %0d holds an unexpected flip", number,
+                           slot, index));
+          end else begin
+            expected_row_view[key]--;
+          end
+        end
+        if (flips.column_flip_valid[slot][index]) begin
+          longint key;
+          key = flip_key(slot, int'(flips.column_flip_row[slot][index]),
+                         int'(flips.column_flip_column[slot][index]));
+          if (!expected_column_view.exists(key) || expected_column_view[key] == 0) begin
+            fail($sformatf("read %0d slot %0d column-part view %0d holds an unexpected flip",
+                           number, slot, index));
+          end else begin
+            expected_column_view[key]--;
+          end
+        end
+      end
+    end
+    foreach (expected_row_view[key]) begin
+      if (expected_row_view[key] != 0) begin
+        fail($sformatf("read %0d row-part flip %0d missing from the slot views", number, key));
+      end
+    end
+    foreach (expected_column_view[key]) begin
+      if (expected_column_view[key] != 0) begin
+        fail($sformatf("read %0d column-part flip %0d missing from the slot views", number, key));
+      end
     end
     foreach (expected_crosses[key]) begin
       if (expected_crosses[key] != 0) fail($sformatf("read %0d crossing update %0d missing", number, key));
