@@ -316,7 +316,9 @@ because they did not build, since their faults trip the elaboration check of
 the three-core gearbox, and m31 because its line is gone. m05 and m11 left it
 because their lines went when the arbiter and the window were restructured,
 and m37 and m38 were drawn in their place. m36 was drawn for the dropped
-interleaver row.
+interleaver row. m39 to m41 were drawn from the arbiter's stages and the
+window's and store's blocks that were split out after those draws, and all
+three are killed.
 
 m38 is killed by ``deskew_n32``. m37 (the three-core flag of a drained block
 inverted) survived ``decoder_errors_n32``, whose testbench never changed that

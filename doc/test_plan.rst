@@ -305,8 +305,9 @@ The arbiter testbench drives random candidates straight into the commit
 arbiter, with flip offsets drawn mostly from the tile of the read and of the
 next read, and random touched flags. Its reference applies the rules of
 Arbitration in the interface specification slot by slot and checks the
-granted decodes, their own and crossing updates, the flip ports, the W0 flag
-and the activity count. The crossing syndromes are left to the decoder tests.
+granted decodes, their own and crossing updates, the flip ports, the flips
+merged by window slot that the window takes, the W0 flag and the activity
+count. The crossing syndromes are left to the decoder tests.
 Phases go from sparse to dense candidates, with idle clocks between slots in
 one of them. The run fails unless every drop rule has fired, a late stale drop
 after a shift included, and at N = 128 a budget drop too.
@@ -884,7 +885,12 @@ declarations, loop headers, localparams, generate conditions and the bodies of
 functions that only those call. The table is committed before any run, and
 later draws only add rows. A row that does not build is a failure of the draw,
 never a kill, and it leaves the table, as does a row whose line is gone.
-``mutants/ci.list`` names the 30 rows that ``make mutants`` runs.
+``mutants/ci.list`` names the rows that ``make mutants`` runs. These are the
+30 rows of the first draws and m39 to m41. The later three were drawn from
+the blocks split out of the commit arbiter, the window and the syndrome store
+after those draws, as their share of the 30 by the number of lines a fault
+fits (126 of 1,135 lines not yet drawn, two control rows and one datapath
+row).
 
 ``make mutants`` first builds and runs every test that the rows name in a
 clean copy of its own, and each of those runs must pass. Every row is then
@@ -899,9 +905,27 @@ A row is killed only when its test stops on its own checks, an assertion or
 its cycle watchdog. A build error, a build time-out or a test time-out is never
 a kill. Each row is run against the smallest test that reaches its line: the
 unit test of its module, and a decoder case for the scheduler, which has no
-testbench of its own. Rows in the budget stage of the commit arbiter run
-against ``arbiter_budget``, and rows elsewhere in the arbiter against
-``arbiter_n32``.
+testbench of its own. Rows in the budget scan of the commit arbiter run
+against ``arbiter_budget``, and rows elsewhere in the arbiter (the budget
+stage around the scan included) against ``arbiter_n32``. Later draws take
+``decoder_errors_n32`` for the store's slot, entry and bypass, because the
+proof harness leaves the store's lookup and zero flags unchecked. m09 and m10
+were drawn against ``proof_n8`` and keep it.
+
+We also applied faults outside the table to the blocks of m39 to m41 and to
+the store's slot and entry, to find the kinds of fault that the named tests
+miss. These survived:
+
+- Faults on the store's lookup and zero flags (in the entry, the slot and the
+  bypass) survived ``proof_n8``. ``decoder_errors_n32`` kills them, which is
+  why later draws take it for those files.
+- An inverted newer-bank compare in the arbiter's flips merged by window slot
+  survived ``arbiter_n32``, whose testbench checked only the flat flip ports.
+  It now checks the merged flips against its reference too, which kills the
+  fault.
+- A decode valid set in reset in the arbiter's budget stage survives
+  ``arbiter_n32``. That bit feeds only the formal harness, so no port can show
+  the fault, and a row drawn on it would need eqy.
 
 A row that no test can kill is proved equivalent with eqy, and
 ``make mutants`` proves it again on every run. At most two rows may be waived,

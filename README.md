@@ -152,7 +152,7 @@ Threshold sweep of the implementation notes.
 | Output stage at N = 8, beats and frames in order through backpressure, truncation and both resets | proved by k-induction (depth 5) | `make formal` |
 | No position flipped twice, commit arbiter and syndrome store at N = 16 | proved by k-induction (depth 3), and the harness runs in Verilator with random inputs | `make formal`, `make test` (`flip_order_n16`) |
 | Line, branch and cover-point coverage of the N = 32 and unit runs | 537 of 538 lines, 840 of 842 branches and all 86 planned cover points, with `c_budget_drop` excluded with its reason. A waiver whose text has moved fails the target. | `make coverage` |
-| Mutants, 30 deliberate test bugs in `mutants/ci.list` (m05, m11, m23 and m31 to m35 dropped, m36 to m38 drawn) | 30 passed on this release: 29 killed by their tests and m14 proved equivalent with eqy (`mutants/m14.eqy`). None is waived. | `make mutants` |
+| Mutants, 33 deliberate test bugs in `mutants/ci.list` (m05, m11, m23 and m31 to m35 dropped, m36 to m41 drawn) | 33 passed: 32 killed by their tests and m14 proved equivalent with eqy (`mutants/m14.eqy`). None is waived. The run took 11 min 14 s with `MUTANT_JOBS=2` beside other builds. m39 to m41 (drawn from the blocks split out of the arbiter, the window and the store) added 109 s of build and run time to it, and took 2 min 50 s alone with their baseline runs from an empty compiler cache. | `make mutants` |
 | Synthesized output stage (N = 32) started from X in Icarus | every control output known from the first clock after reset | `make gate GATE_TOP=cfec_output_stage` |
 | Synthesized reduced top of this release candidate started from X in Icarus | every control output known from the first clock after reset | `make gate` |
 | The same netlist against the C model in Verilator on `qpsk_noisy_n32` | passes, 48 frames and 2,755 beats bit for bit, at most 172 clocks of latency | `make gate` |
