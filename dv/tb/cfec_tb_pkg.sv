@@ -304,6 +304,15 @@ package cfec_tb_pkg;
       beat_index = 0;
     endfunction
 
+    // The output stage closes the frame that rst_n cut before any later
+    // frame, so every frame after the closing beat was read after the reset.
+    // Erased frames from before it can equal the first of them beat for beat.
+    function void close_reset_frame();
+      reset_closures++;
+      if (frame_index < reset_boundary) frame_index = reset_boundary;
+      after_reset = 1'b0;
+    endfunction
+
     // Returns 0 while the model has not finished the frame this beat needs
     function bit step(beat_t beat);
       bit [TDATA_W-1:0] expected_data;
@@ -364,9 +373,9 @@ package cfec_tb_pkg;
           if (beat.data != '0 || beat.keep != '1 || !beat.last) begin
             error("closing beat after rst_n is not an empty tlast beat");
           end
-          reset_closures++;
           unknown_frame = 1'b0;
           beat_index = 0;
+          close_reset_frame();
         end else begin
           if (beat.last) error("a frame cut by rst_n ended without the truncation flag");
           unchecked_after_reset++;
@@ -384,10 +393,10 @@ package cfec_tb_pkg;
 
       // Closing beats
       if (beat.user[TUSER_TRUNCATED]) begin
+        bit reset_closure;
         if (!beat.last) error("closing beat without tlast");
-        if (after_reset && beat.data == '0 && beat.keep == '1) begin
-          reset_closures++;
-        end else begin
+        reset_closure = after_reset && beat.data == '0 && beat.keep == '1;
+        if (!reset_closure) begin
           truncations++;
           dropped_beats += longint'(beats) - longint'(beat_index) - 1;
           allow_skip = 1'b1;
@@ -398,6 +407,7 @@ package cfec_tb_pkg;
         end
         checked_beats++;
         close_frame();
+        if (reset_closure) close_reset_frame();
         return 1'b1;
       end
 
