@@ -160,6 +160,115 @@ static void draw_mix(cfec_case_t *spec, int mix) {
          spec->stall_frame, spec->stall_block);
 }
 
+/* Clocks from the start of the run to the first symbol of transmitter frame
+   f at a port without skew, with the valid gaps spread evenly */
+static long mix_frame_clock(const cfec_case_t *spec, int f) {
+  double clocks = 0.0;
+  int overhead = 256 / (spec->n * spec->n / 64);
+  for (int g = 0; g < f; g++) {
+    int switched = g >= spec->switch_frame && g < spec->return_frame;
+    int cores = switched ? spec->switch_cores : spec->cores;
+    clocks += overhead + (cores == 3 ? 128 : 96);
+  }
+  return (long)(clocks * 100.0 / (100 - spec->valid_gap_percent));
+}
+
+/* Reset situations of a mix */
+enum {
+  MIX_RESET_MID_FRAME,
+  MIX_RESET_AT_APPLY,
+  MIX_RESET_AT_DECISION,
+  MIX_RESET_IN_FLUSH,
+  MIX_RESET_TREADY_LOW,
+  MIX_RESET_SITUATIONS
+};
+
+static const char *const mix_reset_names[MIX_RESET_SITUATIONS] = {
+    "mid-frame", "at the apply's load", "at the resynchronization decision", "in the flush",
+    "with tready low"};
+
+/* Places one reset near the apply that loads before transmitter frame
+   apply_frame. The clocks are estimates, so the testbench times every
+   situation but tready low from the event itself. */
+static void place_mix_reset(cfec_case_t *spec, cfec_random_t *random, int datapath, int situation,
+                            int apply_frame) {
+  long *clock = datapath ? &spec->datapath_reset_clock : &spec->interface_reset_clock;
+  int *anchor = datapath ? &spec->datapath_reset_anchor : &spec->interface_reset_anchor;
+  long *offset = datapath ? &spec->datapath_reset_offset : &spec->interface_reset_offset;
+  long before_apply = mix_frame_clock(spec, apply_frame - 4);
+
+  switch (situation) {
+    case MIX_RESET_MID_FRAME:
+      *anchor = CFEC_ANCHOR_FRAME;
+      *clock = mix_frame_clock(spec, apply_frame + draw(random, -4, 6));
+      *offset = -draw(random, 10, 90);
+      break;
+    case MIX_RESET_AT_APPLY:
+      *anchor = CFEC_ANCHOR_APPLY;
+      *clock = before_apply;
+      *offset = draw(random, -24, 24);
+      break;
+    case MIX_RESET_AT_DECISION:
+      *anchor = CFEC_ANCHOR_RESYNC;
+      *clock = before_apply;
+      *offset = datapath ? draw(random, -8, 8) : draw(random, -3, 8);
+      break;
+    case MIX_RESET_IN_FLUSH:
+      *anchor = CFEC_ANCHOR_RESYNC;
+      *clock = before_apply;
+      *offset = draw(random, 16, 96);
+      break;
+    default:
+      *anchor = CFEC_ANCHOR_CLOCK;
+      *clock = mix_frame_clock(spec, apply_frame + draw(random, -4, 6)) + draw(random, 0, 111);
+      spec->tready_low_clock = *clock - draw(random, 8, 64);
+      spec->tready_low_clocks = *clock - spec->tready_low_clock + draw(random, 16, 160);
+      break;
+  }
+}
+
+/* Draws one rst_n and one presetn from a stream of their own, so a mix keeps
+   every other draw. The first reset falls near the first apply and the second
+   near the apply back, about 16 frames apart. Only the first can be timed from
+   a resynchronization, because the first reset can take away the one that
+   the apply back would cause. */
+static void draw_mix_resets(cfec_case_t *spec, int mix) {
+  cfec_random_t random;
+  char stream[32];
+  int datapath_first;
+  int first;
+  int second;
+
+  snprintf(stream, sizeof(stream), "mix%d/resets", mix);
+  cfec_random_seed(&random, spec->seed, stream);
+  datapath_first = draw(&random, 0, 1);
+  first = draw(&random, 0, MIX_RESET_SITUATIONS - 1);
+  do {
+    static const int later[3] = {MIX_RESET_MID_FRAME, MIX_RESET_AT_APPLY, MIX_RESET_TREADY_LOW};
+    second = later[draw(&random, 0, 2)];
+  } while (second == first);
+  place_mix_reset(spec, &random, datapath_first, first, spec->apply_frame);
+  place_mix_reset(spec, &random, !datapath_first, second, spec->return_apply_frame);
+
+  /* A reset can move the read of the apply frames and take the resyncs away */
+  spec->late_applies = 1;
+  spec->expect_resyncs = 0;
+  spec->clocks = mix_frame_clock(spec, spec->return_frame + (spec->n == 128 ? 8 : 24));
+
+  for (int k = 0; k < 2; k++) {
+    int datapath = k == 0 ? datapath_first : !datapath_first;
+    int situation = k == 0 ? first : second;
+    printf("mix %d resets: %s %s, from clock %ld, offset %ld\n", mix, datapath ? "rst_n" : "presetn",
+           mix_reset_names[situation], datapath ? spec->datapath_reset_clock : spec->interface_reset_clock,
+           datapath ? spec->datapath_reset_offset : spec->interface_reset_offset);
+  }
+  if (spec->tready_low_clock >= 0) {
+    printf("mix %d resets: tready low from clock %ld for %ld clocks\n", mix, spec->tready_low_clock,
+           spec->tready_low_clocks);
+  }
+  printf("mix %d resets: run of %ld clocks\n", mix, spec->clocks);
+}
+
 static int parse_ints(const char *text, int *values, int count) {
   int parsed = 0;
   char *end;
@@ -189,6 +298,17 @@ static int parse_flip(cfec_case_t *spec, const char *text) {
   flip->row = values[2];
   flip->column = values[3];
   return 0;
+}
+
+static int parse_anchor(const char *text, int *anchor) {
+  static const char *const names[] = {"clock", "frame", "apply", "resync"};
+  for (int k = 0; k < 4; k++) {
+    if (!strncmp(text, names[k], strlen(names[k]))) {
+      *anchor = k;
+      return 0;
+    }
+  }
+  return 1;
 }
 
 int cfec_case_load(cfec_case_t *spec, const char *path) {
@@ -260,6 +380,12 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     else if (!strcmp(key, "expect_resyncs")) spec->expect_resyncs = number;
     else if (!strcmp(key, "expect_resyncs_max")) spec->expect_resyncs_max = number;
     else if (!strcmp(key, "mix")) mix = number;
+    else if (!strcmp(key, "mix_resets")) spec->mix_resets = number;
+    else if (!strcmp(key, "late_applies")) spec->late_applies = number;
+    else if (!strcmp(key, "datapath_reset_anchor")) errors += parse_anchor(value, &spec->datapath_reset_anchor);
+    else if (!strcmp(key, "interface_reset_anchor")) errors += parse_anchor(value, &spec->interface_reset_anchor);
+    else if (!strcmp(key, "datapath_reset_offset")) spec->datapath_reset_offset = number;
+    else if (!strcmp(key, "interface_reset_offset")) spec->interface_reset_offset = number;
     else if (!strcmp(key, "core_en")) config->core_enable = number;
     else if (!strcmp(key, "gate_en")) config->gate_enable = number;
     else if (!strcmp(key, "aw_tol")) config->aw_tolerance = number;
@@ -281,6 +407,7 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
   }
   fclose(file);
   if (mix >= 0) draw_mix(spec, mix);
+  if (mix >= 0 && spec->mix_resets) draw_mix_resets(spec, mix);
   spec->config.modulation = spec->modulation;
   return errors ? -1 : 0;
 }

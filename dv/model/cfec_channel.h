@@ -75,6 +75,12 @@ typedef struct cfec_case {
   int backpressure_percent;
   long datapath_reset_clock;
   long interface_reset_clock;
+  int datapath_reset_anchor;   /* CFEC_ANCHOR_*, the event timed from the clock above */
+  int interface_reset_anchor;
+  long datapath_reset_offset;  /* first low clock minus the event */
+  long interface_reset_offset;
+  int mix_resets;              /* a mix also draws one rst_n and one presetn */
+  int late_applies;            /* an apply goes out before the first frame read from its frame on */
   int expect_truncation;
   int apply_frame;             /* CFG_MODE write and apply before the read side takes this frame */
   int apply_mode;
@@ -88,6 +94,15 @@ typedef struct cfec_case {
   int expect_resyncs_max;      /* -1 for no bound */
   cfec_config_t config;
 } cfec_case_t;
+
+/* Events a reset is timed from. A case's reset clock is then the clock from
+   which the event is taken. */
+enum {
+  CFEC_ANCHOR_CLOCK,           /* the clock itself */
+  CFEC_ANCHOR_FRAME,           /* the last valid word of a frame at the read side */
+  CFEC_ANCHOR_APPLY,           /* the load of an apply */
+  CFEC_ANCHOR_RESYNC           /* a resynchronization decision */
+};
 
 void cfec_case_defaults(cfec_case_t *spec);
 int cfec_case_load(cfec_case_t *spec, const char *path);

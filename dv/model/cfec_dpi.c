@@ -43,6 +43,11 @@ long long cfec_dpi_case(const char *key) {
   if (!strcmp(key, "backpressure_percent")) return dpi_case.backpressure_percent;
   if (!strcmp(key, "datapath_reset_clock")) return dpi_case.datapath_reset_clock;
   if (!strcmp(key, "interface_reset_clock")) return dpi_case.interface_reset_clock;
+  if (!strcmp(key, "datapath_reset_anchor")) return dpi_case.datapath_reset_anchor;
+  if (!strcmp(key, "interface_reset_anchor")) return dpi_case.interface_reset_anchor;
+  if (!strcmp(key, "datapath_reset_offset")) return dpi_case.datapath_reset_offset;
+  if (!strcmp(key, "interface_reset_offset")) return dpi_case.interface_reset_offset;
+  if (!strcmp(key, "late_applies")) return dpi_case.late_applies;
   if (!strcmp(key, "expect_truncation")) return dpi_case.expect_truncation;
   if (!strcmp(key, "noiseless")) return dpi_case.noiseless;
   if (!strcmp(key, "apply_frame")) return dpi_case.apply_frame;

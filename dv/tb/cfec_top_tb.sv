@@ -134,6 +134,20 @@ module cfec_top_tb;
   longint last_frame_end;  // the same for the last frame that has ended, -1 none
   int presetn_after_frame;  // +presetn_after_frame=K, -1 off
 
+  // Resets timed from an event, per reset (0 rst_n, 1 presetn)
+  typedef enum int {
+    ANCHOR_CLOCK,
+    ANCHOR_FRAME,
+    ANCHOR_APPLY,
+    ANCHOR_RESYNC
+  } anchor_e;
+  anchor_e reset_anchor   [2];
+  longint  reset_offset   [2];  // first low clock minus the event
+  longint  reset_reference[2];  // clock of the event, -1 until it is known
+  bit      late_applies;
+  longint  apply_write_clock;  // clock of the last apply written
+  longint  apply_load_clock;  // its load, the boundary's last valid word plus FRONT_DEPTH
+
   // Reads of the model's read side, for +expect_decoded
   typedef struct {
     int     frame;
@@ -179,6 +193,10 @@ module cfec_top_tb;
       if (cfec_dpi_event(0) != resyncs_seen) begin
         resyncs_seen <= cfec_dpi_event(0);
         resync_clock <= clock_count;
+        if (reset_anchor[0] != ANCHOR_CLOCK || reset_anchor[1] != ANCHOR_CLOCK) begin
+          $display("%t resynchronization decided in the model at clock %0d, in the design at %0d",
+                   $time, clock_count, clock_count + FRONT_DEPTH + DECISION_CLOCKS);
+        end
       end
       if (expect_decoded) log_read();
 
@@ -480,11 +498,14 @@ module cfec_top_tb;
     frame = int'(cfec_dpi_case(done == 0 ? "apply_frame" : "return_apply_frame"));
     mode = cfec_dpi_case(done == 0 ? "apply_mode" : "cfg_mode");
     boundary = cfec_dpi_next_boundary();
-    if (done > 1 || frame < 0 || boundary < 0 || cfec_dpi_next_frame() != frame) return;
+    if (done > 1 || frame < 0 || boundary < 0) return;
+    if (late_applies ? cfec_dpi_next_frame() < frame : cfec_dpi_next_frame() != frame) return;
     if (boundary - cfec_dpi_valid_clock() > longint'(frame_clocks) / 2) return;
     apb_write(ADDR_CFG_MODE, 32'(mode));
     apb_write(ADDR_CTRL, CTRL_APPLY);
     model_apply(mode);
+    apply_write_clock = clock_count;
+    apply_load_clock  = frame_end_clock + FRONT_DEPTH;
     apply_frames.push_back(frame);
     // An apply written before the first read of a synchronization has loaded
     // by the time of this read
@@ -551,6 +572,38 @@ module cfec_top_tb;
     if (reset_after_resync == -1000 || timed_reset_done || resyncs_seen == 0) return 1'b0;
     return clock_count >= resync_clock + FRONT_DEPTH + DECISION_CLOCKS - 2 +
         longint'(reset_after_resync);
+  endfunction
+
+  // A timed reset is placed once its event is known. A frame end is taken when
+  // the offset still lies ahead, and otherwise the next one. rst_n is first
+  // low 2 clocks and presetn FRONT_DEPTH clocks after its task starts.
+  function automatic bit timed_reset_due(int which, longint from);
+    longint lead;
+    if (from <= 0) return 1'b0;
+    if (reset_anchor[which] == ANCHOR_CLOCK) return which == 0 ? clock_count >= from :
+        interface_reset_due(from);
+    lead = which == 0 ? 2 : FRONT_DEPTH;
+    if (reset_reference[which] < 0) begin
+      case (reset_anchor[which])
+        ANCHOR_FRAME:
+        if (clock_count >= from && cfec_dpi_next_boundary() >= 0 &&
+            frame_end_clock + reset_offset[which] - lead >= clock_count)
+          reset_reference[which] = frame_end_clock;
+        ANCHOR_APPLY: if (apply_write_clock >= from) reset_reference[which] = apply_load_clock;
+        ANCHOR_RESYNC:
+        if (resyncs_seen > 0 && resync_clock >= from)
+          reset_reference[which] = resync_clock + FRONT_DEPTH + DECISION_CLOCKS;
+        default: ;
+      endcase
+    end
+    if (reset_reference[which] < 0 ||
+        clock_count < reset_reference[which] + reset_offset[which] - lead)
+      return 1'b0;
+    $display("%t %s first low at clock %0d, %0d clocks after the %s at clock %0d", $time,
+             which == 0 ? "rst_n" : "presetn", clock_count + lead,
+             clock_count + lead - reset_reference[which], reset_anchor[which].name(),
+             reset_reference[which]);
+    return 1'b1;
   endfunction
 
   // STATUS
@@ -980,6 +1033,9 @@ module cfec_top_tb;
     model_apply_clock = -1;
     gap_apply_state   = 0;
     timed_reset_done  = 1'b0;
+    reset_anchor      = '{ANCHOR_CLOCK, ANCHOR_CLOCK};
+    apply_write_clock = -1;
+    apply_load_clock  = -1;
     if (!$value$plusargs("gap_apply=%d", gap_apply)) gap_apply = -1;
     if (!$value$plusargs("presetn_after_frame=%d", presetn_after_frame)) presetn_after_frame = -1;
     if (!$value$plusargs("reset_after_resync=%d", reset_after_resync)) reset_after_resync = -1000;
@@ -1006,6 +1062,12 @@ module cfec_top_tb;
     interface_reset_clock = cfec_dpi_case("interface_reset_clock");
     tready_low_clock = cfec_dpi_case("tready_low_clock");
     tready_low_clocks = cfec_dpi_case("tready_low_clocks");
+    reset_anchor[0] = anchor_e'(cfec_dpi_case("datapath_reset_anchor"));
+    reset_anchor[1] = anchor_e'(cfec_dpi_case("interface_reset_anchor"));
+    reset_offset[0] = cfec_dpi_case("datapath_reset_offset");
+    reset_offset[1] = cfec_dpi_case("interface_reset_offset");
+    reset_reference = '{-1, -1};
+    late_applies = cfec_dpi_case("late_applies") == 1;
     frame_clocks = OH_CLOCKS +
         ($countones(cfec_dpi_case("cfg_mode") & 'hF0) == 3 ? DATA_CLOCKS_3 : DATA_CLOCKS_4);
     model_open = 1'b1;
@@ -1024,7 +1086,7 @@ module cfec_top_tb;
 
     // Traffic
     while (clock_count < run_clocks) begin
-      if (datapath_reset_clock >= 0 && clock_count >= datapath_reset_clock) begin
+      if (datapath_reset_clock >= 0 && timed_reset_due(0, datapath_reset_clock)) begin
         datapath_reset_clock = -datapath_reset_clock;
         datapath_reset();
       end else if (reset_due()) begin
@@ -1032,7 +1094,7 @@ module cfec_top_tb;
                  clock_count + 2 - (resync_clock + FRONT_DEPTH + DECISION_CLOCKS));
         timed_reset_done = 1'b1;
         datapath_reset();
-      end else if (interface_reset_due(interface_reset_clock)) begin
+      end else if (timed_reset_due(1, interface_reset_clock)) begin
         interface_reset_clock = -interface_reset_clock;
         interface_reset();
       end else begin
@@ -1050,6 +1112,10 @@ module cfec_top_tb;
     if (reset_after_resync != -1000 && !timed_reset_done) fail("the timed rst_n never went out");
     if (presetn_after_frame >= 0 && interface_reset_clock >= 0)
       fail("the timed presetn never went out");
+    if (reset_anchor[0] != ANCHOR_CLOCK && datapath_reset_clock > 0)
+      fail("the rst_n timed from an event never went out");
+    if (reset_anchor[1] != ANCHOR_CLOCK && interface_reset_clock > 0)
+      fail("the presetn timed from an event never went out");
 
     // Status and counters, with the input held and the sink running free
     backpressure_percent = 0;
