@@ -560,6 +560,12 @@ counters at the end.
        ``top_mix17_n32``, ``top_mix18_n32``, ``top_mix35_n32`` to
        ``top_mix46_apb_n32``
      -
+   * - the same scenarios with one ``rst_n`` and one ``presetn`` each, in
+       mid-frame, near an apply's load, near a resynchronization decision,
+       in the flush and with ``tready`` low
+     - ``top_mix47_resets_n32`` to ``top_mix60_resets_n32``,
+       ``top_mix61_resets_n128``, ``top_mix62_resets_n128``
+     -
    * - ``presetn`` with every CFG field away from its reset value, and
        ``presetn`` and ``rst_n`` a few clocks apart in either order
      - ``top_qpsk_presetn_config_n32``, ``top_qpsk_presetn_then_rst_n32``,
@@ -598,6 +604,43 @@ skews of 0 to 128 DP symbols, one change of modulation, core count or both
 that is applied and later applied back, and the line settings. The run prints
 what was drawn. ``+trace_frames`` prints every frame the sink takes with the
 transmitted frame its first beat is nearest to.
+
+With ``mix_resets`` a mix also draws one ``rst_n`` and one ``presetn``, from a
+random stream of its own, so the draws of a mix without the key stay as they
+were. The first reset falls near the first apply and the second near the apply
+back, about 16 frames later, so the two are never close. Each is placed in one
+of these situations, drawn with its offset:
+
+- mid-frame, 10 to 90 clocks before the last valid word of a read-side frame;
+- within 24 clocks of an apply's load;
+- near a resynchronization decision, from 8 clocks before it (3 for
+  ``presetn``) to 8 clocks after;
+- in the flush, 16 to 96 clocks after a resynchronization decision;
+- inside a window of ``tready`` held low.
+
+Only the first reset is timed from a resynchronization, because the first
+reset can take away the one that the apply back would cause. The two resets
+never share a situation. ``datapath_reset_anchor`` and
+``interface_reset_anchor`` name the event (``frame``, ``apply`` or ``resync``)
+that the testbench takes at or after the reset clock, and
+``datapath_reset_offset`` and ``interface_reset_offset`` give the clocks from
+that event to the first low clock. An apply is timed from the design's load,
+8 clocks after the last valid word of the boundary enters, and a
+resynchronization from the design's decision. Both are known to the testbench
+before the design reaches them, because the model runs ahead. The run prints
+every placed reset with its event, and fails if an event never comes. A reset
+can move the read of the frame that an apply is written for, so with
+``late_applies`` the apply goes out before the first frame read from that frame
+on. Such a mix expects no resynchronization, because a reset can also take them
+away. An N = 128 mix runs for 8 frames after the apply back, and an N = 32 mix
+for 24.
+
+After ``rst_n`` the scoreboard takes the first frame whose first beat matches
+a model frame up to the first frame read after the reset. Once the output stage
+has closed the frame that ``rst_n`` cut, every later frame is compared with the
+model's frames from the first one read after the reset. Erased frames from
+before the reset can share the first beat of that frame, as they do in
+``top_mix56_resets_n32`` and ``top_mix60_resets_n32``.
 
 Two options make a run check more than the model. With ``+expect_decoded``
 every frame must leave unflagged when it and the frames read on either side of

@@ -101,7 +101,7 @@ notes.
 | Per-core clock gates of a disabled core | built, unit tested, cover point `c_core_clock_stopped` hit, and every edge of each combiner's gated clock checked against the rule of a stopped core | `make test` (`combiner_n32`) |
 | Deframer, output FIFO, truncation | built, unit tested, top level | `make test` (`output_n32`, `output_n128`), `make formal` (`output_order`) |
 | APB4 registers, shadow configuration, per-core corrected-ones and corrected-zeros counters, uncorrectable-block counters, interrupts | built, unit tested, top level. A drained block and its corrections are counted in one clock, so every snapshot holds the corrections of exactly the blocks it counts. Modulation and core-count changes under traffic pass at both sizes. | `make test` (`regs`, `output_n32`, `top_qpsk_apb_traffic_n32`, `top_qpsk_mode_change_n32`, `top_qpsk_mode_change_n128`, `top_qpsk_core_count_change_n128`) |
-| Resets, each alone in mid-traffic, and an access in the first clock after each | built, top level | `make test` (`top_qpsk_resets_n32`, `top_qpsk_presetn_n32`, `top_qpsk_rst_tready_n32`, `top_qpsk_resets_n128`) |
+| Resets, each alone in mid-traffic, and an access in the first clock after each | built, top level | `make test` (`top_qpsk_resets_n32`, `top_qpsk_presetn_n32`, `top_qpsk_rst_tready_n32`, `top_qpsk_resets_n128`, `top_mix47_resets_n32` to `top_mix62_resets_n128`) |
 | Fixed latency, output order and frames, no bit flipped twice | proved at small sizes, asserted in simulation at both sizes | `make formal`, `make test` |
 
 ## Measured results
@@ -195,10 +195,10 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Full-size arbiter testbench outside CI | the N = 32 cases never reach the budget scan, which CI checks with `arbiter_budget` and the full-size cases. The N = 128 arbiter testbench (`make -f dv/unit/arbiter/arbiter.mk run N=128`) runs outside CI. It passes on the three-stage arbiter of this release. |
 | Threshold lag on a factor step | the factor strobed with a group sets the thresholds of the next group (Channel-quality tracker in the specification), so a step in the enhancement factor is quantized one group late, and two groups late after a group shorter than 8 valid clocks. At σ² = 1,024 a doubling of the factor marks wrong bits reliable at about 3e-5 for that group, computed as Q(4). Groups shorter than 16 valid clocks also bias E low, and repeated groups of fewer than 8 valid clocks never leave the reset set (the factor-step row of the design review). |
 | Reliability marks at LLR 16 | the default `make sweep` run, before the sweep's seeding changed, put the double-precision threshold with marks at LLR 12 about 0.04 dB lower (7.608 against 7.648 dB). The mark level follows the quantizer thresholds 4, 8 and 16, chosen so that a wrong bit is almost never marked. |
-| Equal erased frames in the scoreboard | after an output truncation the scoreboard pairs the design's frames with the model's by whole frames in stream order. Inside a run of identical erased frames a lost or duplicated frame cannot be seen in the data, and only the comparison of `OUT_TRUNCATIONS` and `OUT_DROPPED_BEATS` at the end of a case catches it. After `rst_n` the first frame whose first beat matches is still taken. |
+| Equal erased frames in the scoreboard | after an output truncation the scoreboard pairs the design's frames with the model's by whole frames in stream order. Inside a run of identical erased frames a lost or duplicated frame cannot be seen in the data, and only the comparison of `OUT_TRUNCATIONS` and `OUT_DROPPED_BEATS` at the end of a case catches it. After `rst_n` with no frame open at the output, the first frame whose first beat matches is still taken. Once the output stage has closed a frame that `rst_n` cut, the frames are compared from the model's first frame after the reset. |
 | Proof times on a small machine | `make formal` runs at most as many tasks as there are cores, each with a limit of 600 s, and a task that reaches it fails. At a load average of about 30 the store tasks took up to 549 s, so a busy two-core machine can still reach the limit. |
 | ID bound at the unsynchronized timer | the model checks core IDs only at synchronized frame decisions, so the ID bound at boundaries of the unsynchronized timer is checked only by `deskew_n32` and by the absence of `ID_ALARM` in `top_qpsk_gap_apply*_n32`. A stopped core's aligner starts in hunt when it is enabled again, in the design and the model, and six cases check that `ID_ALARM` stays clear when it is (`top_qpsk_core_count_return_n32`, `top_qam16_core_count_return_n32`, `top_qpsk_core_swap_noise_n32`, `top_qpsk_core_swap_id_n32`, `top_qam16_core_swap_skew_n32`, `top_qpsk_presetn_at_load_n32`). |
 | Stopped port with many idle clocks | a stopped port's lock is held over the idle clocks between an apply's boundary and the frame's read time. Only the deskew unit case stops a core with 8 or more idle clocks there, and no top-level case does. |
 | Edges of the first read after a synchronization | the model counts the read side as synchronized from the read time of the first frame, as the specification says, but after a resynchronization it leaves the synchronized state at its own decision clock, 8 clocks before the design. No case places an apply or `CTRL.RESYNC` within a few clocks of either edge, so those clocks are not checked. |
 | Counters across a lone datapath reset | a block whose drain `rst_n` cuts short is never counted, by the rule of the specification. No top-level case compares the counters across a lone `rst_n`. |
-| Drawn mixes without resets | the draws of mixes 35 to 46 vary modulation, core count, skews, idle clocks and APB traffic, but the draw has no reset, so resets around applies are covered only by the directed cases. |
+| Drawn mixes and resets | mixes 1 to 46 draw no reset. Mixes 47 to 62 draw one `rst_n` and one `presetn` each but no APB traffic, and at most one reset of a mix is timed from a resynchronization. |
