@@ -560,6 +560,11 @@ counters at the end.
        ``top_mix17_n32``, ``top_mix18_n32``, ``top_mix35_n32`` to
        ``top_mix46_apb_n32``
      -
+   * - ``rst_n`` 2 clocks before the design decides the resynchronization that
+       ``CTRL.RESYNC`` asks for, after the model has decided it, with a frame
+       open at the output
+     - ``top_qpsk_rst_before_decision_n32``
+     -
    * - the same scenarios with one ``rst_n`` and one ``presetn`` each, in
        mid-frame, near an apply's load, near a resynchronization decision,
        in the flush and with ``tready`` low
