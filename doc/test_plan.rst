@@ -638,7 +638,8 @@ can move the read of the frame that an apply is written for, so with
 ``late_applies`` the apply goes out before the first frame read from that frame
 on. Such a mix expects no resynchronization, because a reset can also take them
 away. An N = 128 mix runs for 8 frames after the apply back, and an N = 32 mix
-for 24.
+for 24. On the builds that the other top-level cases use, an N = 32 mix runs in
+2 to 4 s and an N = 128 mix in about 13 s.
 
 After ``rst_n`` the scoreboard takes the first frame whose first beat matches
 a model frame up to the first frame read after the reset. Once the output stage
