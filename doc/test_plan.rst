@@ -632,8 +632,10 @@ that the testbench takes at or after the reset clock, and
 that event to the first low clock. An apply is timed from the design's load,
 8 clocks after the last valid word of the boundary enters, and a
 resynchronization from the design's decision. Both are known to the testbench
-before the design reaches them, because the model runs ahead. The run prints
-every placed reset with its event, and fails if an event never comes. A reset
+before the design reaches them, because the model runs ahead. Frame ends and
+loads are predicted as if no idle clock came, so idle clocks can move a reset a
+few clocks from its offset. The run prints the draws and every reset timed from
+an event with that event, and fails if an event never comes. A reset
 can move the read of the frame that an apply is written for, so with
 ``late_applies`` the apply goes out before the first frame read from that frame
 on. Such a mix expects no resynchronization, because a reset can also take them
