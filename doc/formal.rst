@@ -531,7 +531,8 @@ Not covered by the other proofs
 - The flip order proof leaves out the window, the engines and the scheduler.
   Free bank reads and free candidates stand for them. The flips that the
   window takes merged by slot are checked against the flat ports in
-  simulation only (``a_slot_view_matches_ports``).
+  simulation only, by ``a_slot_view_matches_ports`` and by the arbiter
+  testbench, which also compares them with its reference.
 - The output stage proof does not check ``tkeep`` or the drop counts, and it
   does not show that an owed closing beat is ever sent while ``tready`` stays
   low, which no bound can.

@@ -955,8 +955,8 @@ applied to a fresh copy, built once with the same settings and run against its
 test. Copies are built without coverage and at ``TEST_OPT=-O0``, which compiles
 the decoder models several times faster and keeps the longest test run (the
 proof harness) near 30 seconds of processor time. The compiler cache is shared,
-so a copy recompiles only the model files that its fault changes. Rows run four
-at a time with ``MUTANT_JOBS=4``.
+so a copy recompiles only the model files that its fault changes. Rows run one
+per core, or ``MUTANT_JOBS`` at a time.
 
 A row is killed only when its test stops on its own checks, an assertion or
 its cycle watchdog. A build error, a build time-out or a test time-out is never
