@@ -724,6 +724,62 @@ specification calls a lane whose spread exceeds the limit an overflow, and
 also serves every lane whose lead is 1 to ``READ_MARGIN`` plus the limit, so
 the test follows the second rule until the specification settles it.
 
+Edges of the synchronized state
+-------------------------------
+
+These cases check Synchronized state in Deskew and lane reorder of the
+interface specification. Each places an apply or ``CTRL.RESYNC`` so that it is
+taken in a chosen clock near one edge, and we run one edge for every clock from
+4 before the edge to 4 after it. The apply is a new ``REL_THR`` in
+``CFG_QUANT``, and the next apply of the case writes the old value back.
+
+The testbench finds the edge's clock from a copy of the model, which it replays
+with every input the model has had and then runs ahead on the case's traffic
+with no further request. It tells the model of the request before the model's
+read side reaches that clock, and the model decides from its own edges when the
+apply loads and which decision the request joins. Nothing is taken from the
+design.
+
+Around each edge the testbench reads ``STATUS`` in every transfer from 12
+clocks before the edge to 8 after it, and it compares ``DESKEW_SYNCED`` and,
+for an apply, ``APPLY_PENDING`` with the model's state in the clock of the
+setup phase. A frame later it compares ``ACTIVE_QUANT`` with the model's active
+set. The stream is compared bit for bit as in every case, and ``RESYNCS`` and
+``IRQ_RAW`` at the end of the run, except in the cases that lower ``rst_n``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Edge
+     - Cases
+   * - entering after ``rst_n``, nine resets
+     - ``top_qpsk_sync_enter_reset_apply_n32``,
+       ``top_qpsk_sync_enter_reset_resync_n32``
+   * - entering after a software resynchronization, nine times
+     - ``top_qpsk_sync_enter_resync_apply_n32``,
+       ``top_qpsk_sync_enter_resync_resync_n32``,
+       ``top_qpsk_sync_enter_resync_apply_n128``
+   * - leaving at ``CTRL.RESYNC`` written in the middle of a frame, nine times
+     - ``top_qpsk_sync_leave_software_apply_n32``,
+       ``top_qpsk_sync_leave_software_resync_n32``,
+       ``top_qpsk_sync_leave_software_resync_n128``
+   * - leaving by the late-lane rule behind a port that locks late, one run
+       for each clock
+     - ``top_qpsk_sync_leave_late_apply_m4_n32`` to ``_p4_n32``,
+       ``top_qpsk_sync_leave_late_resync_m4_n32`` to ``_p4_n32``
+   * - leaving by the lost rule, with every port quiet for 700 clocks in every
+       2,100 and ``UNLOCK_CNT`` and ``LOST_FRAMES`` at 1, nine times (the
+       first before any core ID is accepted)
+     - ``top_qpsk_sync_leave_lost_apply_n32``,
+       ``top_qpsk_sync_leave_lost_resync_n32``
+
+A case names its edge with ``edge`` (``reset``, ``resync``, ``software``,
+``late`` or ``lost``), its request with ``edge_request`` and its offsets with
+``edge_offsets``, and ``+edge_offset=K`` runs one offset alone. The cases have
+no idle clocks, so the model places the decision clock 4 clocks after the
+frame boundary, as the specification gives it without idle clocks.
+
 Threshold sweep
 ---------------
 

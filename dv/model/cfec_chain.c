@@ -8,6 +8,9 @@
 #define LAG_SLACK 8
 #define NO_LEAD_CLOCKS 511
 
+/* Decision clock of a frame after its boundary, without idle clocks */
+#define DECISION_AFTER_BOUNDARY 4
+
 static void stream_push(cfec_symbol_stream_t *stream, const cfec_soft_symbol_t *symbol,
                         long clock) {
   if (stream->length == stream->capacity) {
@@ -78,8 +81,44 @@ static int load_dropped(const cfec_chain_t *chain, long load_clock) {
   return chain->reset_read_pending && load_clock >= chain->reset_clock;
 }
 
+/* SYNCHRONIZED STATE */
+static void add_edge(cfec_chain_t *chain, int cause, long clock) {
+  if (chain->edge_total == CFEC_MAX_EDGES) {
+    memmove(chain->edges, chain->edges + 1, sizeof(cfec_sync_edge_t) * (CFEC_MAX_EDGES - 1));
+    chain->edge_total--;
+  }
+  chain->edges[chain->edge_total].cause = cause;
+  chain->edges[chain->edge_total].clock = clock;
+  chain->edge_total++;
+}
+
+static int entering(int cause) {
+  return cause == CFEC_EDGE_ENTER_RESET || cause == CFEC_EDGE_ENTER_RESYNC;
+}
+
+int cfec_chain_synced_at(const cfec_chain_t *chain, long clock) {
+  for (int k = chain->edge_total - 1; k >= 0; k--) {
+    if (chain->edges[k].clock <= clock) return entering(chain->edges[k].cause);
+  }
+  return 0;
+}
+
+/* Clock of the design in which the read side takes the last valid clock of
+   the frame, a boundary decided in this step */
+static long boundary_clock(const cfec_chain_t *chain) {
+  return chain->last_valid_step + 1 + CFEC_FRONT_DEPTH;
+}
+
 /* DATAPATH RESET */
 static void restart(cfec_chain_t *chain) {
+  /* Called after the step count has moved past the first low step */
+  if (cfec_chain_synced_at(chain, chain->step)) {
+    add_edge(chain, CFEC_EDGE_LEAVE_RESET, chain->step);
+    if (chain->apply_pending && chain->apply_requested && chain->load_due == LONG_MAX) {
+      chain->load_due = chain->step;
+    }
+  }
+  chain->enter_cause = CFEC_EDGE_ENTER_RESET;
   chain->bound_until = LONG_MIN;
   cfec_tracker_reset(&chain->tracker, chain->n);
   for (int p = 0; p < CFEC_CORES; p++) {
@@ -121,6 +160,9 @@ int cfec_chain_init(cfec_chain_t *chain, int n, const cfec_config_t *config) {
   if (cfec_output_init(&chain->output, n)) return -1;
   chain->resync_clock = -1;
   chain->reset_clock = -1;
+  chain->last_valid_step = -1;
+  chain->load_due = LONG_MAX;
+  chain->load_clock = LONG_MAX;
   restart(chain);
   chain->restarts = 0;
   chain->in_reset = 1;
@@ -261,6 +303,9 @@ static void load_at_boundary(cfec_chain_t *chain) {
     chain->apply_pending = 0;
     return;
   }
+  if (chain->apply_requested) chain->load_clock = boundary_clock(chain);
+  chain->load_due = LONG_MAX;
+  chain->apply_requested = 0;
   apply_config(chain, 1);
 }
 
@@ -297,6 +342,86 @@ int cfec_chain_synced(const cfec_chain_t *chain, long clock) {
 /* The request is taken in the clock after the write */
 void cfec_chain_resync(cfec_chain_t *chain) {
   if (cfec_chain_synced(chain, chain->clock - 1)) chain->resync_request = 1;
+}
+
+int cfec_chain_request(cfec_chain_t *chain, int resync, long clock, const cfec_config_t *config) {
+  cfec_request_t *request;
+  if (chain->request_total == CFEC_MAX_REQUESTS || clock < chain->step + CFEC_REQUEST_NOTICE) {
+    return -1;
+  }
+  request = &chain->requests[chain->request_total++];
+  request->resync = resync;
+  request->clock = clock;
+  if (config) request->config = *config;
+  return 0;
+}
+
+/* First leaving edge after a clock, LONG_MAX while none is known */
+static long leave_after(const cfec_chain_t *chain, long clock) {
+  for (int k = 0; k < chain->edge_total; k++) {
+    if (chain->edges[k].clock > clock && !entering(chain->edges[k].cause)) return chain->edges[k].clock;
+  }
+  return LONG_MAX;
+}
+
+/* Unsynchronized load in clock load_due. The read side of step t is that of
+   the design in clock t + CFEC_FRONT_DEPTH, and the first word under the new
+   set is that of step load_due. */
+static void load_due_now(cfec_chain_t *chain, long step) {
+  chain->load_clock = chain->load_due;
+  chain->load_due = LONG_MAX;
+  chain->apply_pending = 0;
+  chain->apply_requested = 0;
+  chain->applies++;
+  chain->config = chain->pending_config;
+  if (chain->front_pending) switch_front(chain);
+  chain->front_next = chain->pending_config;
+  chain->front_pending = 1;
+  chain->front_switch = chain->clock + (chain->load_clock - step);
+}
+
+/* An apply loads in the first clock from the one that takes it that is a
+   frame boundary or not synchronized */
+static void take_apply(cfec_chain_t *chain, const cfec_request_t *request) {
+  if (chain->apply_pending) return;
+  chain->pending_config = request->config;
+  chain->apply_pending = 1;
+  chain->apply_requested = 1;
+  chain->apply_taken = request->clock;
+  chain->load_clock = LONG_MAX;
+  chain->load_due = cfec_chain_synced_at(chain, request->clock) ? leave_after(chain, request->clock)
+                                                                : request->clock;
+}
+
+/* Applies are taken CFEC_FRONT_DEPTH steps ahead, and the boundary of this
+   step loads one taken up to its own clock */
+static void take_applies(cfec_chain_t *chain) {
+  int kept = 0;
+  for (int k = 0; k < chain->request_total; k++) {
+    const cfec_request_t *request = &chain->requests[k];
+    if (request->resync || request->clock > chain->step + CFEC_FRONT_DEPTH) {
+      chain->requests[kept++] = *request;
+    } else {
+      take_apply(chain, request);
+    }
+  }
+  chain->request_total = kept;
+}
+
+/* CTRL.RESYNC taken in a synchronized clock joins the first decision at or
+   after that clock. Called at a boundary once its entering edge is known. */
+static void take_resyncs(cfec_chain_t *chain, long decision) {
+  int kept = 0;
+  for (int k = 0; k < chain->request_total; k++) {
+    const cfec_request_t *request = &chain->requests[k];
+    if (!request->resync || request->clock > decision) {
+      chain->requests[kept++] = *request;
+    } else if (cfec_chain_synced_at(chain, request->clock)) {
+      chain->resync_request = 1;
+      chain->resync_software = 1;
+    }
+  }
+  chain->request_total = kept;
 }
 
 /* READ SIDE */
@@ -395,7 +520,16 @@ static int decide_sources(cfec_chain_t *chain, cfec_read_frame_t *read, int reco
   return served;
 }
 
-static void start_search(cfec_chain_t *chain) {
+static void start_search(cfec_chain_t *chain, int cause) {
+  if (chain->edge_total > 0 && entering(chain->edges[chain->edge_total - 1].cause)) {
+    long leave = boundary_clock(chain) + DECISION_AFTER_BOUNDARY + 1;
+    add_edge(chain, cause, leave);
+    if (chain->apply_pending && chain->load_due == LONG_MAX && chain->apply_taken > boundary_clock(chain)) {
+      chain->load_due = leave;
+    }
+  }
+  chain->enter_cause = CFEC_EDGE_ENTER_RESYNC;
+  chain->resync_software = 0;
   chain->resync_clock = chain->valid_clock;
   chain->flush_after = chain->read_total;
   chain->read_state = CFEC_READ_SEARCH;
@@ -420,20 +554,32 @@ static void push_read(cfec_chain_t *chain, const cfec_read_frame_t *read) {
 static void frame_boundary(cfec_chain_t *chain) {
   long now = chain->valid_clock;
   const cfec_read_frame_t *previous = previous_read(chain);
-  int resync = chain->resync_request;
+  int resync;
+  int cause = CFEC_EDGE_LEAVE_SOFTWARE;
   cfec_read_frame_t read;
   int record[CFEC_CORES];
   long lowest_lead;
 
-  if (chain->first_read_entry < 0) chain->first_read_entry = chain->clock;
+  if (chain->first_read_entry < 0) {
+    chain->first_read_entry = chain->clock;
+    add_edge(chain, chain->enter_cause, boundary_clock(chain) + 1);
+  }
+  take_resyncs(chain, boundary_clock(chain) + DECISION_AFTER_BOUNDARY);
+  resync = chain->resync_request;
 
   /* Rules over the frame just read */
   if (previous && previous->epoch == chain->epoch) {
     int served = 0;
     for (int l = 0; l < CFEC_CORES; l++) served += previous->source[l] >= 0;
     chain->lost_run = served ? 0 : chain->lost_run + 1;
-    if (chain->lost_run >= cfec_at_least_one(chain->config.lost_frames)) resync = 1;
-    if (late_lane_rule(chain, chain->next_frame, now)) resync = 1;
+    if (late_lane_rule(chain, chain->next_frame, now) && !resync) {
+      resync = 1;
+      cause = CFEC_EDGE_LEAVE_LATE;
+    }
+    if (chain->lost_run >= cfec_at_least_one(chain->config.lost_frames) && !resync) {
+      resync = 1;
+      cause = CFEC_EDGE_LEAVE_LOST;
+    }
   }
 
   /* Next frame, read with the lanes as they are now */
@@ -451,11 +597,14 @@ static void frame_boundary(cfec_chain_t *chain) {
   if (served == read.cores && lowest_lead > cfec_read_margin(&chain->config) + LAG_SLACK) {
     int enabled = 0;
     for (int p = 0; p < CFEC_CORES; p++) enabled += lane_enabled(chain, p);
-    if (enabled == served) resync = 1;
+    if (enabled == served && !resync) {
+      resync = 1;
+      cause = CFEC_EDGE_LEAVE_LAG;
+    }
   }
 
   if (resync) {
-    start_search(chain);
+    start_search(chain, cause);
     load_at_boundary(chain);
     return;
   }
@@ -596,6 +745,11 @@ static void produce_frame(cfec_chain_t *chain, const cfec_read_frame_t *read) {
 void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t *in) {
   cfec_soft_symbol_t soft[CFEC_CORES][CFEC_MAX_LANES / 2];
 
+  take_applies(chain);
+  if (chain->apply_pending && chain->load_due < chain->step + CFEC_FRONT_DEPTH) {
+    load_due_now(chain, chain->step);
+  }
+  chain->step++;
   if (!rst_n) {
     if (!chain->in_reset) restart(chain);
 
@@ -619,7 +773,7 @@ void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t
   if (chain->front_pending && chain->clock >= chain->front_switch) switch_front(chain);
 
   /* Apply in the next clock while the read side is not synchronized */
-  if (chain->apply_pending && !cfec_chain_synced(chain, chain->clock - 1)) {
+  if (chain->apply_pending && !chain->apply_requested && !cfec_chain_synced(chain, chain->clock - 1)) {
     if (load_dropped(chain, chain->clock)) chain->apply_pending = 0;
     else apply_config(chain, 0);
   }
@@ -631,6 +785,9 @@ void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t
   if (chain->read_state == CFEC_READ_SYNCED && chain->valid_clock == chain->read_time) {
     frame_boundary(chain);
     take_interface_reset(chain);
+  }
+  if (chain->apply_pending && chain->load_due <= chain->step - 1 + CFEC_FRONT_DEPTH) {
+    load_due_now(chain, chain->step - 1);
   }
 
   /* Combiner, tracker and aligners */
@@ -681,6 +838,7 @@ void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t
     chain->flush_after = -1;
   }
   chain->last_valid_entry = chain->clock;
+  chain->last_valid_step = chain->step - 1;
   chain->clock++;
   chain->valid_clock++;
 }

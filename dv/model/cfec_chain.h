@@ -35,6 +35,21 @@ typedef struct cfec_read_frame {
    after the load. */
 #define CFEC_FRONT_DEPTH 8
 
+typedef struct cfec_sync_edge {
+  int cause;
+  long clock;                   /* first clock of the design in the new state */
+} cfec_sync_edge_t;
+
+/* Apply or CTRL.RESYNC taken by the design in a known clock */
+typedef struct cfec_request {
+  int resync;
+  long clock;
+  cfec_config_t config;
+} cfec_request_t;
+
+#define CFEC_MAX_EDGES 512
+#define CFEC_MAX_REQUESTS 16
+
 typedef struct cfec_chain {
   int n;
   cfec_geometry_t geometry;
@@ -75,6 +90,8 @@ typedef struct cfec_chain {
   int lost_run;
   int resync_request;
   long resync_clock;            /* valid clock of the last resynchronization decision, -1 none */
+  int resync_software;          /* the pending request came from CTRL.RESYNC */
+  int enter_cause;              /* edge cause of the next first read */
   int flush_after;              /* reads to produce before the window flushes, -1 none */
   cfec_read_frame_t *reads;     /* every frame read since the model started */
   int read_total;
@@ -90,6 +107,19 @@ typedef struct cfec_chain {
   long applies;
   long lock_losses;             /* enabled lanes that left lock */
   long core_faults;             /* enabled cores that became faulted */
+
+  /* Clocks of the design. The word of step k enters the sample ports in
+     clock k + 1. */
+  long step;
+  long last_valid_step;
+  cfec_sync_edge_t edges[CFEC_MAX_EDGES];
+  int edge_total;
+  cfec_request_t requests[CFEC_MAX_REQUESTS];
+  int request_total;
+  int apply_requested;          /* the pending apply was placed in a clock */
+  long apply_taken;             /* clock that took it */
+  long load_due;                /* its load when not at a boundary, LONG_MAX none */
+  long load_clock;              /* clock of the design of the last load, LONG_MAX pending */
 
   /* Window decoder and output */
   cfec_decoder_model_t *decoder;
@@ -118,6 +148,14 @@ void cfec_chain_resync(cfec_chain_t *chain);
 
 /* Read side synchronized as the design sees it in a clock */
 int cfec_chain_synced(const cfec_chain_t *chain, long clock);
+
+/* Apply or CTRL.RESYNC taken by the design in a given clock, announced at
+   least CFEC_REQUEST_NOTICE steps ahead. resync is 0 for an apply of config. */
+#define CFEC_REQUEST_NOTICE 16
+int cfec_chain_request(cfec_chain_t *chain, int resync, long clock, const cfec_config_t *config);
+
+/* Synchronized state in a clock of the design, from the edges known so far */
+int cfec_chain_synced_at(const cfec_chain_t *chain, long clock);
 
 /* Skew limit in valid clocks and the clamped read margin of a configuration */
 int cfec_skew_limit(const cfec_config_t *config);

@@ -72,6 +72,10 @@ void cfec_case_defaults(cfec_case_t *spec) {
   spec->apply_frame = -1;
   spec->return_apply_frame = -1;
   spec->resync_frame = -1;
+  spec->edge_cause = -1;
+  spec->edge_offset_first = -4;
+  spec->edge_offset_last = 4;
+  spec->edge_apply_quant = 0x0832;
   spec->expect_resyncs_max = -1;
   spec->tready_low_clock = -1;
   spec->datapath_reset_clock = -1;
@@ -172,6 +176,30 @@ static int parse_ints(const char *text, int *values, int count) {
   return parsed;
 }
 
+/* edge reset, resync, software, late or lost */
+static int parse_edge(cfec_case_t *spec, const char *text) {
+  static const char *const names[] = {"reset", "resync", "software", "late", "lost"};
+  static const int causes[] = {CFEC_EDGE_ENTER_RESET, CFEC_EDGE_ENTER_RESYNC,
+                               CFEC_EDGE_LEAVE_SOFTWARE, CFEC_EDGE_LEAVE_LATE,
+                               CFEC_EDGE_LEAVE_LOST};
+  for (int k = 0; k < 5; k++) {
+    if (!strncmp(text, names[k], strlen(names[k]))) {
+      spec->edge_cause = causes[k];
+      return 0;
+    }
+  }
+  return 1;
+}
+
+/* edge_offsets FIRST LAST */
+static int parse_offsets(cfec_case_t *spec, const char *text) {
+  int values[2];
+  if (parse_ints(text, values, 2) != 2 || values[0] > values[1]) return 1;
+  spec->edge_offset_first = values[0];
+  spec->edge_offset_last = values[1];
+  return 0;
+}
+
 /* flip_bit FRAME BLOCK ROW COLUMN, for a row and column of the case's size
    given before it */
 static int parse_flip(cfec_case_t *spec, const char *text) {
@@ -232,6 +260,8 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     else if (!strcmp(key, "dead_clock")) spec->dead_clock = number;
     else if (!strcmp(key, "dead_clocks")) spec->dead_clocks = number;
     else if (!strcmp(key, "dead_group")) spec->dead_group = number;
+    else if (!strcmp(key, "dead_ports")) spec->dead_ports = number;
+    else if (!strcmp(key, "dead_period")) spec->dead_period = number;
     else if (!strcmp(key, "slip_port")) spec->slip_port = number;
     else if (!strcmp(key, "slip_clock")) spec->slip_clock = number;
     else if (!strcmp(key, "slip_symbols")) spec->slip_symbols = number;
@@ -253,6 +283,10 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     else if (!strcmp(key, "apply_mode")) spec->apply_mode = number;
     else if (!strcmp(key, "return_apply_frame")) spec->return_apply_frame = number;
     else if (!strcmp(key, "resync_frame")) spec->resync_frame = number;
+    else if (!strcmp(key, "edge")) errors += parse_edge(spec, value);
+    else if (!strcmp(key, "edge_request")) spec->edge_resync = !strcmp(value, "resync");
+    else if (!strcmp(key, "edge_offsets")) errors += parse_offsets(spec, value);
+    else if (!strcmp(key, "edge_apply_quant")) spec->edge_apply_quant = number;
     else if (!strcmp(key, "tready_low_clock")) spec->tready_low_clock = number;
     else if (!strcmp(key, "tready_low_clocks")) spec->tready_low_clocks = number;
     else if (!strcmp(key, "target3")) spec->target3 = number;
@@ -550,9 +584,10 @@ static double noise_sigma(const cfec_case_t *spec, int modulation) {
 
 static int dead_now(const cfec_channel_t *channel, long clock) {
   const cfec_case_t *spec = &channel->spec;
+  long since = clock - spec->dead_clock;
   if (spec->dead_group >= 0) return channel->group_index == spec->dead_group;
-  return clock >= spec->dead_clock &&
-         (spec->dead_clocks == 0 || clock < spec->dead_clock + spec->dead_clocks);
+  if (since >= 0 && spec->dead_period > 0) since %= spec->dead_period;
+  return since >= 0 && (spec->dead_clocks == 0 || since < spec->dead_clocks);
 }
 
 void cfec_channel_next(cfec_channel_t *channel, cfec_channel_clock_t *out) {
@@ -667,7 +702,8 @@ void cfec_channel_next(cfec_channel_t *channel, cfec_channel_clock_t *out) {
           noise *= scale;
         }
         int8_t sample = quantize(clean + noise);
-        if (p == spec->dead_port && dead_now(channel, clock)) sample = 0;
+        int dead = p == spec->dead_port || ((spec->dead_ports >> p) & 1);
+        if (dead && dead_now(channel, clock)) sample = 0;
         if (component) out->in_q[p][l] = sample;
         else out->in_i[p][l] = sample;
       }

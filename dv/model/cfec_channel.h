@@ -21,6 +21,17 @@ double cfec_random_uniform(cfec_random_t *random);
 double cfec_random_gaussian(cfec_random_t *random);
 
 /* CASE */
+/* Edges of the synchronized state and their causes */
+enum {
+  CFEC_EDGE_ENTER_RESET = 0,
+  CFEC_EDGE_ENTER_RESYNC = 1,
+  CFEC_EDGE_LEAVE_SOFTWARE = 2,
+  CFEC_EDGE_LEAVE_LATE = 3,
+  CFEC_EDGE_LEAVE_LOST = 4,
+  CFEC_EDGE_LEAVE_LAG = 5,
+  CFEC_EDGE_LEAVE_RESET = 6
+};
+
 #define CFEC_MAX_FLIPS 16
 
 /* One coded bit flipped after encoding, at full amplitude */
@@ -56,6 +67,8 @@ typedef struct cfec_case {
   long dead_clock;
   long dead_clocks;            /* length of the outage, 0 for a core that stays dead */
   int dead_group;              /* or the outage is this one group, counted from rst_n */
+  int dead_ports;              /* more dead ports, one bit each */
+  long dead_period;            /* the outage repeats this many clocks later, 0 never */
   int slip_port;
   long slip_clock;
   int slip_symbols;            /* positive drops symbols, negative repeats */
@@ -80,6 +93,11 @@ typedef struct cfec_case {
   int apply_mode;
   int return_apply_frame;      /* the case's own CFG_MODE again before this frame */
   int resync_frame;            /* CTRL.RESYNC before the read side takes this frame */
+  int edge_cause;              /* edge of the synchronized state to sweep (CFEC_EDGE_*), -1 none */
+  int edge_resync;             /* the request placed at the edge is CTRL.RESYNC, else an apply */
+  int edge_offset_first;       /* clocks from the edge, one edge each */
+  int edge_offset_last;
+  int edge_apply_quant;        /* CFG_QUANT of the apply's shadow change */
   long tready_low_clock;
   long tready_low_clocks;
   int target3;                 /* measure and check the activity target */

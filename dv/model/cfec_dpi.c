@@ -1,3 +1,4 @@
+#include <limits.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -11,6 +12,35 @@ static cfec_channel_t dpi_channel;
 static cfec_chain_t dpi_chain;
 static int dpi_open;
 static int dpi_hold;
+
+/* Every input the model was given, in order, so that a copy can be replayed
+   and run ahead to forecast the read side's edges */
+enum { INPUT_CLOCK, INPUT_APPLY, INPUT_RESYNC, INPUT_INTERFACE_RESET, INPUT_REQUEST };
+
+typedef struct dpi_input {
+  int kind;
+  int value;                 /* rst_n with hold, resync of a request */
+  long clock;
+  cfec_config_t config;
+} dpi_input_t;
+
+static dpi_input_t *dpi_log;
+static long dpi_log_total;
+static long dpi_log_capacity;
+
+static void log_input(int kind, int value, long clock, const cfec_config_t *config) {
+  dpi_input_t *input;
+  if (dpi_log_total == dpi_log_capacity) {
+    dpi_log_capacity = dpi_log_capacity ? 2 * dpi_log_capacity : 4096;
+    dpi_log = realloc(dpi_log, sizeof(dpi_input_t) * (size_t)dpi_log_capacity);
+  }
+  input = &dpi_log[dpi_log_total++];
+  memset(input, 0, sizeof(*input));
+  input->kind = kind;
+  input->value = value;
+  input->clock = clock;
+  if (config) input->config = *config;
+}
 
 static void put_bits(svBitVecVal *vector, int first, int width, unsigned value) {
   for (int k = 0; k < width; k++) {
@@ -49,6 +79,11 @@ long long cfec_dpi_case(const char *key) {
   if (!strcmp(key, "apply_mode")) return dpi_case.apply_mode;
   if (!strcmp(key, "return_apply_frame")) return dpi_case.return_apply_frame;
   if (!strcmp(key, "resync_frame")) return dpi_case.resync_frame;
+  if (!strcmp(key, "edge_cause")) return dpi_case.edge_cause;
+  if (!strcmp(key, "edge_resync")) return dpi_case.edge_resync;
+  if (!strcmp(key, "edge_offset_first")) return dpi_case.edge_offset_first;
+  if (!strcmp(key, "edge_offset_last")) return dpi_case.edge_offset_last;
+  if (!strcmp(key, "edge_apply_quant")) return dpi_case.edge_apply_quant;
   if (!strcmp(key, "tready_low_clock")) return dpi_case.tready_low_clock;
   if (!strcmp(key, "tready_low_clocks")) return dpi_case.tready_low_clocks;
   if (!strcmp(key, "target3")) return dpi_case.target3;
@@ -78,6 +113,7 @@ void cfec_dpi_clock(int rst_n, svBit *valid, svBit *strobe, svBitVecVal *in_i, s
   cfec_channel_clock_t in;
   int lanes = dpi_chain.geometry.lanes;
 
+  log_input(INPUT_CLOCK, rst_n | (dpi_hold << 1), 0, NULL);
   if (dpi_hold) memset(&in, 0, sizeof(in));
   else cfec_channel_next(&dpi_channel, &in);
   if (!rst_n) cfec_channel_restart_groups(&dpi_channel);
@@ -104,23 +140,29 @@ void cfec_dpi_run_on(int clocks) {
   }
 }
 
+static void unpack_config(cfec_config_t *config, int mode, int align, int deskew, int quant,
+                          int fault) {
+  config->modulation = mode & 1;
+  config->core_enable = (mode >> 4) & 0xF;
+  config->gate_enable = (mode >> 8) & 1;
+  config->aw_tolerance = align & 0x3F;
+  config->lock_count = (align >> 8) & 0xF;
+  config->unlock_count = (align >> 12) & 0xF;
+  config->id_persist = (align >> 16) & 0xF;
+  config->read_margin = deskew & 0xFF;
+  config->lost_frames = (deskew >> 8) & 0xFF;
+  config->reliability_threshold = quant & 3;
+  config->ewma_shift = (quant >> 4) & 7;
+  config->ber_edge = (quant >> 8) & 0xFF;
+  config->fault_level = fault & 0xFFFF;
+  config->fault_enter = (fault >> 16) & 0xFF;
+  config->fault_exit = (fault >> 24) & 0xFF;
+}
+
 void cfec_dpi_apply(int mode, int align, int deskew, int quant, int fault) {
   cfec_config_t config;
-  config.modulation = mode & 1;
-  config.core_enable = (mode >> 4) & 0xF;
-  config.gate_enable = (mode >> 8) & 1;
-  config.aw_tolerance = align & 0x3F;
-  config.lock_count = (align >> 8) & 0xF;
-  config.unlock_count = (align >> 12) & 0xF;
-  config.id_persist = (align >> 16) & 0xF;
-  config.read_margin = deskew & 0xFF;
-  config.lost_frames = (deskew >> 8) & 0xFF;
-  config.reliability_threshold = quant & 3;
-  config.ewma_shift = (quant >> 4) & 7;
-  config.ber_edge = (quant >> 8) & 0xFF;
-  config.fault_level = fault & 0xFFFF;
-  config.fault_enter = (fault >> 16) & 0xFF;
-  config.fault_exit = (fault >> 24) & 0xFF;
+  unpack_config(&config, mode, align, deskew, quant, fault);
+  log_input(INPUT_APPLY, 0, 0, &config);
   cfec_chain_apply(&dpi_chain, &config);
 }
 
@@ -151,12 +193,107 @@ int cfec_dpi_identify(const svBitVecVal *data) {
 /* Input held idle, as at the end of a run before the counters are read */
 void cfec_dpi_hold(int on) { dpi_hold = on; }
 
-void cfec_dpi_resync(void) { cfec_chain_resync(&dpi_chain); }
+void cfec_dpi_resync(void) {
+  log_input(INPUT_RESYNC, 0, 0, NULL);
+  cfec_chain_resync(&dpi_chain);
+}
 
 /* Called before a model step. The design first samples presetn low with the
    word of the step lead clocks later. */
 void cfec_dpi_interface_reset(int lead) {
+  log_input(INPUT_INTERFACE_RESET, 0, dpi_chain.clock + lead, NULL);
   cfec_chain_interface_reset(&dpi_chain, dpi_chain.clock + lead);
+}
+
+/* EDGES OF THE SYNCHRONIZED STATE */
+/* Clocks are those of the testbench's clock count, in which the design takes
+   the word of the model step with the same number one clock later */
+long long cfec_dpi_step(void) { return dpi_chain.step; }
+
+/* An apply or CTRL.RESYNC that the design takes in a given clock, 0 when the
+   model was told in time */
+int cfec_dpi_request_apply(long long clock, int mode, int align, int deskew, int quant,
+                           int fault) {
+  cfec_config_t config;
+  unpack_config(&config, mode, align, deskew, quant, fault);
+  log_input(INPUT_REQUEST, 0, (long)clock, &config);
+  return cfec_chain_request(&dpi_chain, 0, (long)clock, &config);
+}
+
+int cfec_dpi_request_resync(long long clock) {
+  log_input(INPUT_REQUEST, 1, (long)clock, NULL);
+  return cfec_chain_request(&dpi_chain, 1, (long)clock, NULL);
+}
+
+int cfec_dpi_synced_at(long long clock) { return cfec_chain_synced_at(&dpi_chain, (long)clock); }
+
+/* STATUS.APPLY_PENDING in a clock for an apply placed in a clock, from the
+   clock that takes it up to its load. The load is known CFEC_FRONT_DEPTH
+   clocks ahead of the model's step. */
+int cfec_dpi_apply_pending_at(long long clock) {
+  const cfec_chain_t *chain = &dpi_chain;
+  if (chain->apply_pending && chain->apply_requested) return clock >= chain->apply_taken;
+  return chain->load_clock != LONG_MAX && clock >= chain->apply_taken && clock <= chain->load_clock;
+}
+
+/* CFG_QUANT of the active set */
+int cfec_dpi_active_quant(void) {
+  const cfec_config_t *config = &dpi_chain.config;
+  return config->reliability_threshold | (config->ewma_shift << 4) | (config->ber_edge << 8);
+}
+
+int cfec_dpi_edge_total(void) { return dpi_chain.edge_total; }
+
+/* Clock and cause of edge k, -1 past the last */
+long long cfec_dpi_edge(int k, int *cause) {
+  if (k < 0 || k >= dpi_chain.edge_total) return -1;
+  *cause = dpi_chain.edges[k].cause;
+  return dpi_chain.edges[k].clock;
+}
+
+/* First edge of a cause after a clock, from a copy of the model given the
+   same inputs and then the case's traffic for a number of clocks with no
+   further request. Returns -1 when there is none in that time. */
+long long cfec_dpi_forecast(int cause, long long after, int clocks) {
+  cfec_channel_t channel;
+  cfec_chain_t *chain = malloc(sizeof(cfec_chain_t));
+  cfec_channel_clock_t in;
+  long long found = -1;
+  int hold = 0;
+
+  if (!chain || cfec_channel_init(&channel, &dpi_case)) return -1;
+  if (cfec_chain_init(chain, dpi_chain.n, &dpi_case.config)) return -1;
+  for (long k = 0; k < dpi_log_total; k++) {
+    const dpi_input_t *input = &dpi_log[k];
+    switch (input->kind) {
+      case INPUT_CLOCK:
+        hold = input->value >> 1;
+        if (hold) memset(&in, 0, sizeof(in));
+        else cfec_channel_next(&channel, &in);
+        if (!(input->value & 1)) cfec_channel_restart_groups(&channel);
+        cfec_chain_clock(chain, input->value & 1, &in);
+        break;
+      case INPUT_APPLY: cfec_chain_apply(chain, &input->config); break;
+      case INPUT_RESYNC: cfec_chain_resync(chain); break;
+      case INPUT_INTERFACE_RESET: cfec_chain_interface_reset(chain, input->clock); break;
+      default: cfec_chain_request(chain, input->value, input->clock, &input->config); break;
+    }
+  }
+  for (int k = 0; k < clocks && found < 0; k++) {
+    if (hold) memset(&in, 0, sizeof(in));
+    else cfec_channel_next(&channel, &in);
+    cfec_chain_clock(chain, 1, &in);
+    for (int e = 0; e < chain->edge_total; e++) {
+      if (chain->edges[e].cause == cause && chain->edges[e].clock > after) {
+        found = chain->edges[e].clock;
+        break;
+      }
+    }
+  }
+  cfec_chain_free(chain);
+  cfec_channel_free(&channel);
+  free(chain);
+  return found;
 }
 
 /* 1 when the last step was that of the announced first low clock */
@@ -325,6 +462,10 @@ int cfec_dpi_flip_frame(int k) {
 
 void cfec_dpi_close(void) {
   if (!dpi_open) return;
+  free(dpi_log);
+  dpi_log = NULL;
+  dpi_log_total = 0;
+  dpi_log_capacity = 0;
   cfec_chain_free(&dpi_chain);
   cfec_channel_free(&dpi_channel);
   dpi_open = 0;

@@ -75,6 +75,29 @@ package cfec_tb_pkg;
   import "DPI-C" function longint cfec_dpi_decoder_event(input int which);
   import "DPI-C" function int cfec_dpi_flip_frame(input int k);
   import "DPI-C" function void cfec_dpi_close();
+  import "DPI-C" function longint cfec_dpi_step();
+  import "DPI-C" function int cfec_dpi_request_apply(
+    input longint clock,
+    input int mode,
+    input int align,
+    input int deskew,
+    input int quant,
+    input int fault
+  );
+  import "DPI-C" function int cfec_dpi_request_resync(input longint clock);
+  import "DPI-C" function int cfec_dpi_synced_at(input longint clock);
+  import "DPI-C" function int cfec_dpi_apply_pending_at(input longint clock);
+  import "DPI-C" function int cfec_dpi_active_quant();
+  import "DPI-C" function int cfec_dpi_edge_total();
+  import "DPI-C" function longint cfec_dpi_edge(
+    input int k,
+    output int cause
+  );
+  import "DPI-C" function longint cfec_dpi_forecast(
+    input int cause,
+    input longint after,
+    input int clocks
+  );
 
   typedef enum {
     BEAT_DATA,

@@ -553,6 +553,126 @@ module cfec_top_tb;
         longint'(reset_after_resync);
   endfunction
 
+  // EDGES OF THE SYNCHRONIZED STATE
+  // A case with an edge places an apply or CTRL.RESYNC at every offset of
+  // edge_offsets (or +edge_offset=K alone) from one edge each, in the clock
+  // that takes the request. The edge comes from a copy of the model run
+  // ahead, and the model is told of the request before its read side gets
+  // there. STATUS is read in every transfer from 12 clocks before the edge
+  // to 8 after it.
+  localparam int EDGE_ENTER_RESET = 0;
+  localparam int EDGE_ENTER_RESYNC = 1;
+  localparam int EDGE_LEAVE_SOFTWARE = 2;
+  localparam int EDGE_FORECAST_FRAMES = 24;
+  localparam longint EDGE_NOTICE = 16;
+  localparam logic [11:0] ADDR_ACTIVE_QUANT = 12'h03C;
+
+  int     edge_cause;
+  int     edge_offset;
+  int     edge_offset_last;
+  longint edge_settle;  // no new edge before this clock
+  bit     edge_quant_changed;
+  bit     edge_done;
+
+  // A request is taken in the clock after the access phase of its write
+  task automatic write_taken_at(input longint clock, input logic [11:0] address,
+                                input logic [31:0] value);
+    while (clock_count < clock - 3) @(posedge clk);
+    if (clock_count != clock - 3) fail($sformatf("a write for clock %0d could not be placed", clock));
+    apb_write(address, value);
+  endtask
+
+  // A read returns STATUS as it stands in the setup phase
+  task automatic check_status_at_edge();
+    logic [31:0] status;
+    longint setup;
+    setup = clock_count + 1;
+    apb_read(ADDR_STATUS, status);
+    if (status[1] != 1'(cfec_dpi_synced_at(setup))) begin
+      fail($sformatf("STATUS.DESKEW_SYNCED is %0d in clock %0d, the model has %0d", status[1], setup,
+                     cfec_dpi_synced_at(setup)));
+    end
+    if (cfec_dpi_case("edge_resync") == 0 && status[0] != 1'(cfec_dpi_apply_pending_at(setup))) begin
+      fail($sformatf("STATUS.APPLY_PENDING is %0d in clock %0d, the model has %0d", status[0], setup,
+                     cfec_dpi_apply_pending_at(setup)));
+    end
+  endtask
+
+  task automatic poll_status_until(input longint clock);
+    while (clock_count + 3 <= clock) check_status_at_edge();
+  endtask
+
+  // Software resynchronization in the middle of a frame, to make an edge
+  task automatic resync_mid_frame();
+    longint clock;
+    while (cfec_dpi_next_boundary() < 0 ||
+           cfec_dpi_next_boundary() - cfec_dpi_valid_clock() > longint'(frame_clocks) / 2)
+      @(posedge clk);
+    clock = clock_count + EDGE_NOTICE + 4;
+    if (cfec_dpi_request_resync(clock) != 0) fail("the model was told of a resync too late");
+    write_taken_at(clock, ADDR_CTRL, CTRL_RESYNC);
+  endtask
+
+  task automatic place_at_edge(input longint edge_clock);
+    longint clock;
+    logic [31:0] quant;
+    logic [31:0] active;
+    clock = edge_clock + longint'(edge_offset);
+    quant = 32'(edge_quant_changed ? cfec_dpi_case("cfg_quant") : cfec_dpi_case("edge_apply_quant"));
+    if (clock < clock_count + EDGE_NOTICE + 8) begin
+      fail($sformatf("the request %0d clocks from the edge in clock %0d could not be placed",
+                     edge_offset, edge_clock));
+      return;
+    end
+    if (cfec_dpi_case("edge_resync") != 0) begin
+      if (cfec_dpi_request_resync(clock) != 0) fail("the model was told of a resync too late");
+    end else begin
+      apb_write(ADDR_CFG_QUANT, quant);
+      if (cfec_dpi_request_apply(clock, int'(cfec_dpi_case("cfg_mode")),
+                                 int'(cfec_dpi_case("cfg_align")), int'(cfec_dpi_case("cfg_deskew")),
+                                 int'(quant), int'(cfec_dpi_case("cfg_fault"))) != 0)
+        fail("the model was told of an apply too late");
+      edge_quant_changed = !edge_quant_changed;
+    end
+    while (clock_count < edge_clock - 12 && clock_count < clock - 12) @(posedge clk);
+    poll_status_until(clock - 3);
+    write_taken_at(clock, ADDR_CTRL, cfec_dpi_case("edge_resync") != 0 ? CTRL_RESYNC : CTRL_APPLY);
+    $display("%t %s taken in clock %0d, %0d clocks from the edge in clock %0d", $time,
+             cfec_dpi_case("edge_resync") != 0 ? "CTRL.RESYNC" : "apply", clock, edge_offset, edge_clock);
+    poll_status_until(edge_clock + 8 > clock + 8 ? edge_clock + 8 : clock + 8);
+
+    // Outcome once the read side has settled
+    if (cfec_dpi_case("edge_resync") == 0) begin
+      repeat (frame_clocks) @(posedge clk);
+      apb_read(ADDR_ACTIVE_QUANT, active);
+      if (active != 32'(cfec_dpi_active_quant())) begin
+        fail($sformatf("ACTIVE_QUANT is %h, the model has %h", active, cfec_dpi_active_quant()));
+      end
+    end
+  endtask
+
+  task automatic edge_when_due();
+    longint edge_clock;
+    if (edge_cause < 0 || edge_done || clock_count < edge_settle) return;
+    if (cfec_dpi_synced_at(clock_count) == 0) return;
+    if (edge_cause == EDGE_ENTER_RESET) begin
+      datapath_reset();
+      timed_reset_done = 1'b1;
+    end
+    else if (edge_cause == EDGE_ENTER_RESYNC || edge_cause == EDGE_LEAVE_SOFTWARE) resync_mid_frame();
+    edge_clock = cfec_dpi_forecast(edge_cause, clock_count, EDGE_FORECAST_FRAMES * frame_clocks);
+    if (edge_clock < 0) begin
+      fail($sformatf("the model makes no edge of cause %0d within %0d frames", edge_cause,
+                     EDGE_FORECAST_FRAMES));
+      edge_done = 1'b1;
+      return;
+    end
+    place_at_edge(edge_clock);
+    edge_settle = clock_count + 2 * frame_clocks;
+    if (edge_offset == edge_offset_last) edge_done = 1'b1;
+    edge_offset++;
+  endtask
+
   // STATUS
   task automatic check_status();
     logic [31:0] status;
@@ -1001,6 +1121,13 @@ module cfec_top_tb;
       $fatal(1, "FAIL: cannot open case %s", case_path);
     end
     run_clocks = cfec_dpi_case("clocks");
+    edge_cause         = int'(cfec_dpi_case("edge_cause"));
+    edge_offset        = int'(cfec_dpi_case("edge_offset_first"));
+    edge_offset_last   = int'(cfec_dpi_case("edge_offset_last"));
+    if ($value$plusargs("edge_offset=%d", edge_offset)) edge_offset_last = edge_offset;
+    edge_settle        = 0;
+    edge_quant_changed = 1'b0;
+    edge_done          = 1'b0;
     backpressure_percent = int'(cfec_dpi_case("backpressure_percent"));
     datapath_reset_clock = cfec_dpi_case("datapath_reset_clock");
     interface_reset_clock = cfec_dpi_case("interface_reset_clock");
@@ -1039,6 +1166,7 @@ module cfec_top_tb;
         apply_when_due(applied);
         resync_when_due(resynced);
         gap_apply_when_due();
+        edge_when_due();
         @(posedge clk);
       end
     end
@@ -1047,6 +1175,7 @@ module cfec_top_tb;
       fail("an apply of the case never went out");
     if (cfec_dpi_case("resync_frame") >= 0 && !resynced) fail("the resync of the case never went out");
     if (gap_apply >= 0 && gap_apply_state != 2) fail("the apply in the synchronization gap never went out");
+    if (edge_cause >= 0 && !edge_done) fail("the requests at the edges did not all go out");
     if (reset_after_resync != -1000 && !timed_reset_done) fail("the timed rst_n never went out");
     if (presetn_after_frame >= 0 && interface_reset_clock >= 0)
       fail("the timed presetn never went out");
