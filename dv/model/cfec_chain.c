@@ -418,7 +418,6 @@ static void take_resyncs(cfec_chain_t *chain, long decision) {
       chain->requests[kept++] = *request;
     } else if (cfec_chain_synced_at(chain, request->clock)) {
       chain->resync_request = 1;
-      chain->resync_software = 1;
     }
   }
   chain->request_total = kept;
@@ -524,12 +523,12 @@ static void start_search(cfec_chain_t *chain, int cause) {
   if (chain->edge_total > 0 && entering(chain->edges[chain->edge_total - 1].cause)) {
     long leave = boundary_clock(chain) + DECISION_AFTER_BOUNDARY + 1;
     add_edge(chain, cause, leave);
-    if (chain->apply_pending && chain->load_due == LONG_MAX && chain->apply_taken > boundary_clock(chain)) {
+    if (chain->apply_requested && chain->load_due == LONG_MAX &&
+        chain->apply_taken > boundary_clock(chain)) {
       chain->load_due = leave;
     }
   }
   chain->enter_cause = CFEC_EDGE_ENTER_RESYNC;
-  chain->resync_software = 0;
   chain->resync_clock = chain->valid_clock;
   chain->flush_after = chain->read_total;
   chain->read_state = CFEC_READ_SEARCH;

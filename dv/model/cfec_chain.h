@@ -90,7 +90,6 @@ typedef struct cfec_chain {
   int lost_run;
   int resync_request;
   long resync_clock;            /* valid clock of the last resynchronization decision, -1 none */
-  int resync_software;          /* the pending request came from CTRL.RESYNC */
   int enter_cause;              /* edge cause of the next first read */
   int flush_after;              /* reads to produce before the window flushes, -1 none */
   cfec_read_frame_t *reads;     /* every frame read since the model started */
