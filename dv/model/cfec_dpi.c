@@ -317,7 +317,7 @@ int cfec_dpi_status(int *mask) {
   int status = 0;
   int defined = 0x0FF2;
   int enable = dpi_chain.config.core_enable;
-  status |= cfec_chain_synced(&dpi_chain, dpi_chain.clock - 1) << 1;
+  status |= cfec_chain_synced_at(&dpi_chain, dpi_chain.step) << 1;
   for (int p = 0; p < CFEC_CORES; p++) {
     const cfec_aligner_t *aligner = &dpi_chain.aligner[p];
     if (aligner->state == CFEC_LOCK) status |= 1 << (4 + p);
