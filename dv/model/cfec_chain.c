@@ -381,9 +381,12 @@ static void load_due_now(cfec_chain_t *chain, long step) {
 }
 
 /* An apply loads in the first clock from the one that takes it that is a
-   frame boundary or not synchronized */
+   frame boundary or not synchronized. One whose access phase falls in the
+   load clock of the one before changes nothing. */
 static void take_apply(cfec_chain_t *chain, const cfec_request_t *request) {
-  if (chain->apply_pending) return;
+  int load_clock_access = chain->load_clock != LONG_MAX && request->clock - 1 >= chain->apply_taken &&
+                          request->clock - 1 <= chain->load_clock;
+  if (chain->apply_pending || load_clock_access) return;
   chain->pending_config = request->config;
   chain->apply_pending = 1;
   chain->apply_requested = 1;
