@@ -262,6 +262,7 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     else if (!strcmp(key, "dead_group")) spec->dead_group = number;
     else if (!strcmp(key, "dead_ports")) spec->dead_ports = number;
     else if (!strcmp(key, "dead_period")) spec->dead_period = number;
+    else if (!strcmp(key, "dead_noise")) spec->dead_noise = number;
     else if (!strcmp(key, "slip_port")) spec->slip_port = number;
     else if (!strcmp(key, "slip_clock")) spec->slip_clock = number;
     else if (!strcmp(key, "slip_symbols")) spec->slip_symbols = number;
@@ -474,6 +475,7 @@ int cfec_channel_init(cfec_channel_t *channel, const cfec_case_t *spec) {
   cfec_random_seed(&channel->payload_random, spec->seed, "payload");
   cfec_random_seed(&channel->noise_random, spec->seed, "noise");
   cfec_random_seed(&channel->line_random, spec->seed, "line");
+  cfec_random_seed(&channel->dead_random, spec->seed, "dead");
   channel->previous_block = calloc((size_t)(spec->n * spec->n), 1);
 
   for (int p = 0; p < CFEC_CORES; p++) channel->pointer[p] = -spec->skew[p];
@@ -703,7 +705,9 @@ void cfec_channel_next(cfec_channel_t *channel, cfec_channel_clock_t *out) {
         }
         int8_t sample = quantize(clean + noise);
         int dead = p == spec->dead_port || ((spec->dead_ports >> p) & 1);
-        if (dead && dead_now(channel, clock)) sample = 0;
+        if (dead && dead_now(channel, clock)) {
+          sample = spec->dead_noise ? (int8_t)(cfec_random_next(&channel->dead_random) >> 56) : 0;
+        }
         if (component) out->in_q[p][l] = sample;
         else out->in_i[p][l] = sample;
       }

@@ -69,6 +69,7 @@ typedef struct cfec_case {
   int dead_group;              /* or the outage is this one group, counted from rst_n */
   int dead_ports;              /* more dead ports, one bit each */
   long dead_period;            /* the outage repeats this many clocks later, 0 never */
+  int dead_noise;              /* a dead port sends random samples, not zeros */
   int slip_port;
   long slip_clock;
   int slip_symbols;            /* positive drops symbols, negative repeats */
@@ -143,6 +144,7 @@ typedef struct cfec_channel {
   cfec_random_t payload_random;
   cfec_random_t noise_random;
   cfec_random_t line_random;
+  cfec_random_t dead_random;
   uint8_t *previous_block;
   int have_previous;
 
