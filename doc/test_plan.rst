@@ -768,17 +768,21 @@ set. The stream is compared bit for bit as in every case, and ``RESYNCS`` and
        for each clock
      - ``top_qpsk_sync_leave_late_apply_m4_n32`` to ``_p4_n32``,
        ``top_qpsk_sync_leave_late_resync_m4_n32`` to ``_p4_n32``
-   * - leaving by the lost rule, with every port quiet for 700 clocks in every
-       2,100 and ``UNLOCK_CNT`` and ``LOST_FRAMES`` at 1, nine times (the
+   * - leaving by the lost rule, with every port sending random samples for
+       700 clocks in every 2,100 and ``UNLOCK_CNT`` and ``LOST_FRAMES`` at 1, nine times (the
        first before any core ID is accepted)
      - ``top_qpsk_sync_leave_lost_apply_n32``,
        ``top_qpsk_sync_leave_lost_resync_n32``
 
 A case names its edge with ``edge`` (``reset``, ``resync``, ``software``,
 ``late`` or ``lost``), its request with ``edge_request`` and its offsets with
-``edge_offsets``, and ``+edge_offset=K`` runs one offset alone. The cases have
-no idle clocks, so the model places the decision clock 4 clocks after the
-frame boundary, as the specification gives it without idle clocks.
+``edge_offsets``, and ``+edge_offset=K`` runs one offset alone. The lost-rule
+cases use ``dead_ports`` (a mask of ports that go quiet together),
+``dead_period`` (the outage repeats) and ``dead_noise`` (a quiet port sends
+random samples, because all-zero samples would decode as the zero codeword
+without a flag). The cases have no idle clocks, so the model places the
+decision clock 4 clocks after the frame boundary, as the specification gives it
+without idle clocks.
 
 Threshold sweep
 ---------------
