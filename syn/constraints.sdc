@@ -32,11 +32,13 @@ set_input_delay -min $input_delay_min -clock clk $data_inputs
 # CROSSBAR INPUTS OF THE LOOKUP
 # The window's lookup takes its marks inputs only through the window's
 # crossbar, which holds no register, from the lookup's own selects and the
-# slots. Their shortest path from a register to the lookup's port is 107.3 ps
-# at BC, in syn_paths_summary_BC.txt of make synth SYN_BUILD=reduced
-# SYN_TOP=cfec_top, with ideal clocks and no wires. We take 80 ps of it on top
-# of the insertion delay. These ports are inputs of no other block.
-set crossbar_delay_min 80
+# slots. Their earliest arrival from any start is 96.2 ps at BC in the named
+# paths of make synth SYN_BUILD=reduced SYN_TOP=cfec_top, with ideal clocks and
+# no wires. We take three quarters of it, rounded down to 70 ps, on top of the
+# insertion delay, because the crossbar also carries its block's worst setup
+# path, and setup repair in a layout of the whole window can size up its gates.
+# These ports are inputs of no other block.
+set crossbar_delay_min 70
 set crossbar_inputs {}
 foreach port [get_ports -quiet {bank_row_marks* bank_column_marks*}] {
   if {[get_property $port direction] eq "input"} {

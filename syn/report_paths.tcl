@@ -54,10 +54,26 @@ set paths [list \
     [list -from [get_ports -quiet enh_strobe] -to [cells_named {u_tracker/*threshold*}]] \
 ]
 
-# The SDC gives the lookup's marks inputs part of their shortest path from a
-# register, which is timed here at the last pin before the lookup.
+# The SDC gives the lookup's marks inputs part of their earliest arrival from
+# any start. OpenSTA crashes on the arrival of a hierarchical pin, so the
+# arrival is read at the leaf pins behind each port, which see the same time
+# while there are no wires.
 set lookup_marks [get_pins -quiet {u_decoder.u_window.u_lookup/bank_row_marks*
   u_decoder.u_window.u_lookup/bank_column_marks*}]
+set lookup_loads {}
+set lookup_ports {}
+foreach port_pin $lookup_marks {
+  set net [get_nets -quiet [get_full_name $port_pin]]
+  set loads [get_pins -quiet -of_objects $net -filter "is_hierarchical == 0"]
+  if {[llength $loads] == 0} {
+    puts "error: no leaf pin behind [get_full_name $port_pin]"
+    exit 1
+  }
+  foreach load $loads {
+    lappend lookup_loads $load
+    lappend lookup_ports $port_pin
+  }
+}
 
 set report_dir $::env(REPORTS_DIR)
 set summary [open $report_dir/syn_paths_summary.txt w]
@@ -84,27 +100,35 @@ foreach corner $::env(CORNERS) {
   }
 
   # CROSSBAR INPUTS OF THE LOOKUP
+  # The pin properties hold the earliest arrival over every start. Each corner
+  # is timed in a run of its own, so they belong to this corner.
   set label "crossbar to lookup marks (min)"
-  if {[llength $lookup_marks] == 0} {
+  if {[llength $lookup_loads] == 0} {
     puts $summary [format "%-3s %-36s no such pins" $corner $label]
     continue
   }
-  set path [lindex [find_timing_paths -scenes $corner -path_delay min -through $lookup_marks] 0]
-  set arrival ""
-  foreach point [get_property $path points] {
-    set pin [get_full_name [get_property $point pin]]
-    if {![string match u_decoder.u_window.u_lookup/* $pin]} {
-      set arrival [get_property $point arrival]
+  set earliest ""
+  foreach pin $lookup_loads port_pin $lookup_ports {
+    foreach edge {rise fall} {
+      set arrival [get_property $pin arrival_min_$edge]
+      if {![string is double -strict $arrival]} {
+        puts "error: no $edge arrival at [get_full_name $pin]"
+        exit 1
+      }
+      if {$earliest eq "" || $arrival < $earliest} {
+        set earliest $arrival
+        set earliest_pin $pin
+        set earliest_port $port_pin
+        set earliest_edge $edge
+      }
     }
   }
-  if {$arrival eq ""} {
-    puts "error: the $label path has no pin outside the lookup"
-    exit 1
-  }
-  puts $summary [format "%-3s %-36s %9.1f ps at the port  %s -> %s" $corner $label $arrival \
-    [get_full_name [get_property $path startpoint]] \
-    [get_full_name [get_property $path endpoint]]]
-  report_checks -scenes $corner -path_delay min -through $lookup_marks \
+  set path [lindex [find_timing_paths -scenes $corner -path_delay min \
+    -${earliest_edge}_through $earliest_pin] 0]
+  puts $summary [format "%-3s %-36s %9.1f ps earliest of %d pins  %s -> %s" $corner $label \
+    $earliest [llength $lookup_loads] [get_full_name [get_property $path startpoint]] \
+    [get_full_name $earliest_port]]
+  report_checks -scenes $corner -path_delay min -${earliest_edge}_through $earliest_pin \
     -fields {fanout cap slew} -digits 1 >> $report_dir/syn_paths_$corner.rpt
 }
 close $summary
