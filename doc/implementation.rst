@@ -624,6 +624,19 @@ delay at BC that a layout has measured (``cfec_ram_1r1w``, whose
 ``final_clock_latency_BC.rpt`` gives 75.0 to 95.2 ps). The outputs keep a
 minimum delay of -10 ps.
 
+The window's lookup takes its marks inputs (``bank_row_marks`` and
+``bank_column_marks``) only through the crossbar, which holds no register, so
+they change well after 75 ps. The SDC gives those ports 70 ps more, for 145 ps
+in all. The 70 ps are three quarters of their earliest arrival from any start
+in the reduced top (96.2 ps at BC, Named paths), rounded down. We keep a
+quarter in hand because the crossbar also carries its block's worst setup
+path, and setup repair in a layout of the window can size up its gates.
+
+Before this release the SDC gave those ports 80 ps more, taken from the path
+of least hold slack through them (107.3 ps at the port, a falling edge). That
+path is not the earliest, because the hold time of the capturing flop differs
+by edge. A rising edge on another port arrives at 96.2 ps.
+
 Full-size top
 ~~~~~~~~~~~~~
 

@@ -185,7 +185,7 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Full-size top timed only before placement | the whole full-size top of this release meets the clock on every register path after synthesis, with ideal clocks and no wire load. The `rst_n` net to about a million flops is unbuffered until placement (-6,393.1 ps at WC), hold at BC is -11.9 ps before hold repair, and no full-size layout exists to close either. |
 | Commit arbiter margin at full size | the worst register path of the whole full-size top is the arbiter's budget scan, with +223.4 ps at WC before placement. In the reduced budget stage's layout the same scan takes 195.4 ps after its input port against 141.1 ps after synthesis (+54.3 ps of wire and placement, more than made up by the capture clock's latency). That path is short and starts at a pin on the die edge, so its ratio does not carry over to the full size, where no layout exists. The scan was not given another stage in this release. |
 | Reduced top hold at BC with ideal clocks | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -11.9 ps of hold slack at BC before placement and clock tree synthesis, which repair hold and run only on the blocks. |
-| Input hold at 75 ps | the SDC's minimum input delay is the smallest clock insertion delay at BC measured in a unit layout before this release (75.0 ps in the hold buffer). The combiner's clean layout measured 65.2 ps to its earliest flop, below it. The window's lookup takes its marks through the crossbar, so the SDC adds 80 ps of their shortest path from a register (107.3 ps in `make synth SYN_BUILD=reduced SYN_TOP=cfec_top`) to those ports only. |
+| Input hold at 75 ps | the SDC's minimum input delay is the smallest clock insertion delay at BC measured in a unit layout before this release (75.0 ps in the hold buffer). The combiner's clean layout measured 65.2 ps to its earliest flop, below it. The window's lookup takes its marks through the crossbar, so the SDC adds 70 ps to those ports only, three quarters of their earliest arrival from any start (96.2 ps at BC in `make synth SYN_BUILD=reduced SYN_TOP=cfec_top`, ideal clocks and no wires). |
 | Port budgets between units | every block is laid out with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The store's fill and decode blocks hold no register, and the window's drain and lookup blocks pass a few signals straight through, so those paths cross several blocks. The paths between units are timed only in the whole full-size top before placement. |
 | CI time | the requirements aim at half an hour for the six targets. This release candidate took 51 min 25 s on eight cores with a full-size synthesis, layouts and a gate-level build beside it. No run of this release was made on an idle machine, on eight cores or on two. The best eight-core run took 30 min 21 s on an earlier version, and the last two-core run 1 h 27 min 3 s beside other builds. |
 | Known-issue cases in CI | none. Every case in `dv/tests.list` is expected to pass. |
