@@ -275,7 +275,9 @@ The Verilator check runs the top-level testbench on ``qpsk_noisy_n32`` (seed
 2) without its decoder probes. On the reduced netlist of this release it
 passed 48 frames and 2,755 beats bit for bit, with at most 172 clocks of
 latency. The build and run took about 25 minutes on two cores beside a CI
-run.
+run. A second ``make gate`` on the netlist of this release, after the SDC
+change of the lookup's crossbar inputs, passed both checks with the same
+figures in 18 min 17 s at a peak of 6.9 GB, beside a layout.
 
 Full-size arbiter testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1003,8 +1005,8 @@ start, so their worst start is the unbuffered ``rst_n``.
      - +1,305.9 / +1,514.0 ps
      - ``enh_strobe``
 
-The last line of the named paths is no slack. It is the earliest arrival at
-the lookup's crossbar-fed inputs, over every start and both edges, read from
+The last named path gives an arrival time, not a slack. It is the earliest
+arrival at the lookup's crossbar-fed inputs, over every start and both edges, read from
 the arrival times of the 1,280 leaf pins behind those ports. In this release
 it is 201.5 ps at WC and 96.2 ps at BC, a rising edge from the lookup's
 ``newer_select`` through the AND-OR tree of one crossbar bank. The SDC takes
