@@ -1006,11 +1006,12 @@ start, so their worst start is the unbuffered ``rst_n``.
      - ``enh_strobe``
 
 The last named path gives an arrival time, not a slack. It is the earliest
-arrival at the lookup's crossbar-fed inputs, over every start and both edges, read from
-the arrival times of the 1,280 leaf pins behind those ports. In this release
-it is 201.5 ps at WC and 96.2 ps at BC, a rising edge from the lookup's
-``newer_select`` through the AND-OR tree of one crossbar bank. The SDC takes
-the minimum input delay of those ports from the BC figure (Port budgets).
+arrival at the lookup's crossbar-fed inputs, over every start and both edges,
+read from the arrival times of the 1,280 leaf pins behind those ports. In this
+release it is 201.5 ps at WC and 96.2 ps at BC, a rising edge from the
+lookup's ``newer_select`` through the AND-OR tree of one crossbar bank. The
+SDC takes the minimum input delay of those ports from the BC figure (Port
+budgets).
 
 The store and arbiter unit paths of ``syn/report_paths.tcl`` match no cells
 in the top, because they name the units' own ports. The worst register path of
