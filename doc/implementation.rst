@@ -275,7 +275,9 @@ The Verilator check runs the top-level testbench on ``qpsk_noisy_n32`` (seed
 2) without its decoder probes. On the reduced netlist of this release it
 passed 48 frames and 2,755 beats bit for bit, with at most 172 clocks of
 latency. The build and run took about 25 minutes on two cores beside a CI
-run.
+run. A second ``make gate`` on the netlist of this release, after the SDC
+change of the lookup's crossbar inputs, passed both checks with the same
+figures in 18 min 17 s at a peak of 6.9 GB, beside a layout.
 
 Full-size arbiter testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -625,6 +627,19 @@ Registering the zero flags from the registered entries removed this path
 delay at BC that a layout has measured (``cfec_ram_1r1w``, whose
 ``final_clock_latency_BC.rpt`` gives 75.0 to 95.2 ps). The outputs keep a
 minimum delay of -10 ps.
+
+The window's lookup takes its marks inputs (``bank_row_marks`` and
+``bank_column_marks``) only through the crossbar, which holds no register, so
+they change well after 75 ps. The SDC gives those ports 70 ps more, for 145 ps
+in all. The 70 ps are three quarters of their earliest arrival from any start
+in the reduced top (96.2 ps at BC, Named paths), rounded down. We keep a
+quarter in hand because the crossbar also carries its block's worst setup
+path, and setup repair in a layout of the window can size up its gates.
+
+Before this release the SDC gave those ports 80 ps more, taken from the path
+of least hold slack through them (107.3 ps at the port, a falling edge). That
+path is not the earliest, because the hold time of the capturing flop differs
+by edge. A rising edge on another port arrives at 96.2 ps.
 
 Full-size top
 ~~~~~~~~~~~~~
@@ -992,6 +1007,14 @@ start, so their worst start is the unbuffered ``rst_n``.
      - +1,305.9 / +1,514.0 ps
      - ``enh_strobe``
 
+The last named path gives an arrival time, not a slack. It is the earliest
+arrival at the lookup's crossbar-fed inputs, over every start and both edges,
+read from the arrival times of the 1,280 leaf pins behind those ports. In this
+release it is 201.5 ps at WC and 96.2 ps at BC, a rising edge from the
+lookup's ``newer_select`` through the AND-OR tree of one crossbar bank. The
+SDC takes the minimum input delay of those ports from the BC figure (Port
+budgets).
+
 The store and arbiter unit paths of ``syn/report_paths.tcl`` match no cells
 in the top, because they name the units' own ports. The worst register path of
 this release (+890.1 ps at WC) runs from the arbiter's ``commit_base`` into the
@@ -1128,7 +1151,7 @@ Each routed block is timed at both corners with propagated clocks and the
 extracted parasitics. ``scripts/pnr_report.py`` prints the figures below for
 every run and fails on a missing report, a router DRC violation, an unrouted
 net or a negative slack. Every row was laid out with the SDC's 75 ps minimum
-input delay.
+input delay, and the lookup's crossbar inputs with 145 ps.
 
 .. list-table::
    :header-rows: 1
@@ -1205,6 +1228,15 @@ input delay.
      - 0
      - 0
      - 11 min 15 s / 1.2 GB
+   * - ``cfec_window_lookup``
+     - 9,319
+     - 1,254 um²
+     - 50%
+     - +758.7 / +858.2 ps
+     - +26.7 / +29.7 ps
+     - 0
+     - 0
+     - 27 min 57 s / 3.2 GB
    * - ``cfec_synd_store_fill``
      - 2,162
      - 223 um²
@@ -1385,6 +1417,15 @@ hold buffers and measured 65.2 ps of BC clock latency to its earliest flop
 The minimum input delay of the SDC was 20 ps at first, then 250 ps, then
 100 ps and now 75 ps. Every row above was made with 75 ps.
 
+The lookup failed in clock tree synthesis while its crossbar inputs had 75 ps.
+Hold repair found 1,341 endpoints at up to -53.5 ps into its ``row_marks`` and
+``col_marks`` registers and stopped at the flow's buffer limit after 1,857
+buffers, because those registers take the crossbar's outputs through one
+select. With 145 ps on those inputs (Port budgets) hold repair in clock tree
+synthesis inserted 39 buffers for 61 endpoints, and the routed block gives
++43.7 / +78.1 ps of hold slack from the marks inputs at WC and BC. Its setup
+and hold figures are the same as in its earlier clean run at 155 ps.
+
 Blocks not laid out clean
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1410,11 +1451,6 @@ These blocks have no clean layout of this release:
   with 20 ps and then 5 ps of hold margin stopped at the buffer limit of hold
   repair in clock tree synthesis, because the input paths at 75 ps then need
   more buffers than the flow allows.
-- ``cfec_window_lookup`` (6,269 cells) fails in clock tree synthesis. Hold
-  repair found 1,341 endpoints at up to -53.5 ps into its ``row_marks`` and
-  ``col_marks`` registers and stopped at the flow's buffer limit after 1,857
-  buffers. These registers take the crossbar's outputs through one select, so
-  a port can change at 75 ps while their clock arrives later than that.
 
 A run taken up again counts its run time and memory from global routing on,
 with the same flow call, timing step and report script.
