@@ -7,7 +7,7 @@ reported faults they could show. A second reading of the plan added the cases
 from R10 on. R17 to R21 come from one reviewer who had no part in the closure
 changes (the registered zero test, the two-stage budget and the window flush)
 and read them against the requirements, the plan and the specification. R22 to
-R29 are rules that the specification had left open, found by failing cases and
+R30 are rules that the specification had left open, found by failing cases and
 by reading, and decided as a user of the block would expect. Each row gives the failing case, its severity, the fix in the
 plan or the specification, and the test or run that covers it. The last column
 gives the result of the latest run of ``make lint elab test`` on the design,
@@ -415,3 +415,111 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        the writes early; the six apply-boundary cases of R22, which need the
        write clock at frame offset 0
      - passes
+   * - R30
+     - The specification fixed only the entering edge of the read side's
+       synchronized state. After a resynchronization the model left that
+       state at the frame's read time and the design four clocks later, a
+       ``CTRL.RESYNC`` taken in the decision clock was lost while
+       ``DESKEW_SYNCED`` still read 1, and with idle clocks the design
+       counted as synchronized before the read time of the first frame.
+     - minor
+     - Both edges are stated in clocks with a worked example (Synchronized
+       state, under Deskew and lane reorder). A frame is decided in the clock
+       that takes the third valid clock after its read time, a request taken
+       up to that clock joins the decision, and the read side leaves the
+       synchronized state in the next clock. The design and the model follow
+       it.
+     - the ``top_qpsk_sync_*`` cases, which take an apply or a
+       ``CTRL.RESYNC`` in every clock from 4 before to 4 after each edge at
+       N = 32 (entering after ``rst_n`` and after a resynchronization,
+       leaving by software, by the late-lane rule and by the lost rule) and
+       two edges at N = 128; the deskew checker's assertions on the edges
+     - passes, but for the two lost-rule cases (known issues)
+
+Transmit encoder and framer
+---------------------------
+
+The transmitter for loopback is later work, not yet built. Its plan was read
+the same way, by a reviewer who had no part in it, with the requirements, the
+plan and this specification in hand. The encoder's column accumulators, the
+payload rate of 888 bits on 96 data clocks in 97 (84 beats a frame) and the
+three-core write count were checked and hold. The rows below are fixed in the
+plan, and each names the test or run that must cover it once the transmitter
+is built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 28 20 10
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - T1
+     - The transmitter can never be enabled. After ``presetn`` it is disabled
+       and gated, and an apply that waits for a frame boundary of a stopped
+       timebase never loads. A disable can also freeze a gated
+       ``s_axis_tready`` high, so the source completes transfers that no FIFO
+       write sees.
+     - serious
+     - While the transmitter is disabled its apply loads in the next clock.
+       The apply logic, the registers and ``s_axis_tready`` stay outside its
+       clock gate, and ``tready`` is low while it is disabled.
+     - top-level cases that enable it from ``presetn``, disable it under
+       traffic with the source still offering, and enable it again
+     - not built
+   * - T2
+     - A source that only matches the line rate underruns for good. One beat,
+       a pause of 13 clocks, then 83 beats every 97 clocks starts each line
+       frame on one beat, so it runs dry at data clock 1 and every frame
+       carries zeros.
+     - serious
+     - A line frame takes an input frame only after a stated prefill, the FIFO
+       holds the prefill and the source's bursts, and the specification
+       states the source contract.
+     - a source at exactly the line rate with the longest pause the contract
+       allows (no underrun), and one beyond it (underrun counted, framing
+       kept)
+     - not built
+   * - T3
+     - A core-count apply lands inside the pipeline. The input gearbox and the
+       encoder run ahead of the framer, so rows made for four cores would be
+       sent with the three-core map, or a write is lost, and payload frames
+       drift from line frames without a flag.
+     - serious
+     - Every setting that shapes a frame travels down the pipeline with that
+       frame, and each stage switches at its own boundary.
+     - changes from four to three cores and back, and a modulation change,
+       under traffic, bit for bit against the C channel
+     - not built
+   * - T4
+     - A byte-wide rotate in the input gearbox misplaces payload at N = 32,
+       where a row write of 38 bits starts at bits 0, 38, 12 and 50 of a
+       64-bit beat.
+     - serious
+     - The rotate works on gcd(N/16·(N-2m-1), N²/16) bits, which is 8 bits at
+       full size and 2 at N = 32.
+     - the transmit input unit tests and loopback at N = 32 and N = 128
+     - not built
+   * - T5
+     - Injected errors cannot be corrected through an amplitude. On
+       noise-free samples the tracker's thresholds reach zero within about 30
+       groups, so every bit has magnitude 3 and is marked reliable, and an
+       amplitude of 0 decides 0, so half of such errors are no errors.
+     - moderate
+     - Flips are sent at full amplitude, and loopback with injected errors runs
+       with ``REL_THR`` = 0.
+     - loopback with injection below the threshold, with every block decoded
+       and the correction counters equal to the injected counts
+     - not built
+   * - T6
+     - The cell budget was low. The listed parts came to about 74,000 cells
+       before the FIFO, the registered sample ports, the three-core gearbox
+       and the injector.
+     - moderate
+     - About 110,000 to 125,000 cells at full size.
+     - ``make synth SYN_BUILD=full SYN_TOP=cfec_top`` with the transmitter,
+       and the reduced build's layout blocks
+     - not built

@@ -1056,7 +1056,8 @@ the setup phase of the transfer.
    * - 0x000
      - ID
      - RO
-     - 0xCFEC_0001
+     - [31:16] 0xCFEC, [15:8] major version, [7:0] minor version, so
+       0xCFEC_0100 for version 1.0
    * - 0x004
      - BUILD
      - RO

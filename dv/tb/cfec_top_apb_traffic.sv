@@ -621,7 +621,7 @@ module cfec_top_apb_traffic
     end
     compared["back-to-back transfers"]++;
     if (data[1] != shadow) fail($sformatf("back-to-back CFG_DESKEW reads %h after a write of %h", data[1], shadow));
-    if (data[2] != 32'hCFEC_0001) fail($sformatf("back-to-back ID reads %h", data[2]));
+    if (data[2] != 32'hCFEC_0100) fail($sformatf("back-to-back ID reads %h", data[2]));
     if (data[3] != 0 || !error[3]) begin
       fail($sformatf("back-to-back unmapped read returns %h with pslverr %0d", data[3], error[3]));
     end
@@ -772,7 +772,7 @@ module cfec_top_apb_traffic
         ADDR_NOISE_VAR + 12'h1C
     };
     foreach (addresses[k]) write_register(addresses[k], $urandom(), 4'($urandom_range(15)));
-    expect_register(ADDR_ID, 32'hCFEC_0001, "ID after a write");
+    expect_register(ADDR_ID, 32'hCFEC_0100, "ID after a write");
     expect_register(ADDR_BUILD, {8'(DECODE_DEPTH), 8'(COMMIT_BUDGET), 8'(ENGINES), 8'(N)},
                     "BUILD after a write");
     for (int k = 0; k < CONFIGS; k++) begin
@@ -810,7 +810,7 @@ module cfec_top_apb_traffic
       logic error;
       transfer(1'b1, addresses[k], $urandom(), 4'hF, data, error);
     end
-    expect_register(ADDR_ID, 32'hCFEC_0001, "ID after unmapped writes");
+    expect_register(ADDR_ID, 32'hCFEC_0100, "ID after unmapped writes");
     for (int k = 0; k < CONFIGS; k++) begin
       expect_register(ADDR_CFG + 12'(4 * k), config_value(k), "CFG after unmapped writes");
     end
@@ -891,7 +891,7 @@ module cfec_top_apb_traffic
     @(posedge clk);
     cfec_top_tb.presetn <= 1'b1;
     transfer(1'b0, ADDR_ID, 32'h0, 4'h0, data, error, 1'b1);
-    if (data != 32'hCFEC_0001 || error) fail($sformatf("ID reads %h after both resets", data));
+    if (data != 32'hCFEC_0100 || error) fail($sformatf("ID reads %h after both resets", data));
     cfec_top_tb.program_case();
     cfec_top_tb.timed_reset_done = 1'b1;
     $display("%t apb traffic: rst_n and presetn low together", $time);

@@ -412,7 +412,7 @@ module cfec_top_tb;
   task automatic check_id_access();
     logic [31:0] data;
     apb_read(ADDR_ID, data);
-    if (data != 32'hCFEC_0001) fail($sformatf("ID reads %h", data));
+    if (data != 32'hCFEC_0100) fail($sformatf("ID reads %h", data));
   endtask
 
   task automatic check_status_access();

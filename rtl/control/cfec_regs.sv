@@ -39,7 +39,7 @@ module cfec_regs
   localparam address_t ADDR_COUNTERS = 'h100;
   localparam address_t ADDR_NOISE_VAR = 'h200;
 
-  localparam word_t ID_VALUE = 32'hCFEC_0001;
+  localparam word_t ID_VALUE = 32'hCFEC_0100;  // version 1.0
   localparam word_t BUILD_VALUE = {8'(DECODE_DEPTH), 8'(COMMIT_BUDGET), 8'(ENGINES), 8'(N)};
 
   // CONFIGURATION FIELDS

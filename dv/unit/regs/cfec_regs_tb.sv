@@ -264,7 +264,7 @@ module cfec_regs_tb;
 
   // CHECKS
   task automatic check_reset_values();
-    expect_register(ADDR_ID, 32'hCFEC_0001, "ID");
+    expect_register(ADDR_ID, 32'hCFEC_0100, "ID");
     expect_register(ADDR_BUILD, {8'(DECODE_DEPTH), 8'(COMMIT_BUDGET), 8'(ENGINES), 8'(N)}, "BUILD");
     expect_register(ADDR_CTRL, 32'h0, "CTRL");
     expect_register(ADDR_STATUS, 32'h0, "STATUS");
@@ -286,7 +286,7 @@ module cfec_regs_tb;
   task automatic check_access_types();
     // Read-only registers ignore writes
     write_register(ADDR_ID, 32'h1234_5678);
-    expect_register(ADDR_ID, 32'hCFEC_0001, "ID after a write");
+    expect_register(ADDR_ID, 32'hCFEC_0100, "ID after a write");
     write_register(ADDR_STATUS, 32'hFFFF_FFFF);
     expect_register(ADDR_STATUS, 32'h0, "STATUS after a write");
     write_register(ADDR_IRQ_RAW, 32'hFF);
@@ -586,7 +586,7 @@ module cfec_regs_tb;
     presetn <= 1'b1;
     // An access in the first clock after reset
     u_apb.read(ADDR_ID, data, error);
-    if (data != 32'hCFEC_0001 || error) fail("first access after presetn failed");
+    if (data != 32'hCFEC_0100 || error) fail("first access after presetn failed");
     check_reset_values();
   endtask
 
