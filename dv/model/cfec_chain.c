@@ -631,6 +631,10 @@ void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t
   if (chain->read_state == CFEC_READ_SYNCED && chain->valid_clock == chain->read_time) {
     frame_boundary(chain);
     take_interface_reset(chain);
+
+    /* After 8 or more idle clocks the boundary's load is already due for the
+       word of the read time */
+    if (chain->front_pending && chain->clock >= chain->front_switch) switch_front(chain);
   }
 
   /* Combiner, tracker and aligners */

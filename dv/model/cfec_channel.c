@@ -251,6 +251,7 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     else if (!strcmp(key, "spoil_last")) spec->spoil_last = number;
     else if (!strcmp(key, "apply_frame")) spec->apply_frame = number;
     else if (!strcmp(key, "apply_mode")) spec->apply_mode = number;
+    else if (!strcmp(key, "apply_idle_clocks")) spec->apply_idle_clocks = number;
     else if (!strcmp(key, "return_apply_frame")) spec->return_apply_frame = number;
     else if (!strcmp(key, "resync_frame")) spec->resync_frame = number;
     else if (!strcmp(key, "tready_low_clock")) spec->tready_low_clock = number;

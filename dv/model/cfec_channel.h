@@ -78,6 +78,7 @@ typedef struct cfec_case {
   int expect_truncation;
   int apply_frame;             /* CFG_MODE write and apply before the read side takes this frame */
   int apply_mode;
+  int apply_idle_clocks;       /* idle clocks between the first apply's load boundary and the read time */
   int return_apply_frame;      /* the case's own CFG_MODE again before this frame */
   int resync_frame;            /* CTRL.RESYNC before the read side takes this frame */
   long tready_low_clock;

@@ -47,6 +47,7 @@ long long cfec_dpi_case(const char *key) {
   if (!strcmp(key, "noiseless")) return dpi_case.noiseless;
   if (!strcmp(key, "apply_frame")) return dpi_case.apply_frame;
   if (!strcmp(key, "apply_mode")) return dpi_case.apply_mode;
+  if (!strcmp(key, "apply_idle_clocks")) return dpi_case.apply_idle_clocks;
   if (!strcmp(key, "return_apply_frame")) return dpi_case.return_apply_frame;
   if (!strcmp(key, "resync_frame")) return dpi_case.resync_frame;
   if (!strcmp(key, "tready_low_clock")) return dpi_case.tready_low_clock;

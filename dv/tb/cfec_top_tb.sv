@@ -119,6 +119,54 @@ module cfec_top_tb;
     $display("%t ERROR: %s", $time, text);
   endfunction
 
+  // IDLE CLOCKS AT AN APPLY'S BOUNDARY
+  // The case key apply_idle_clocks holds the input idle for that many clocks
+  // right after the last valid word of the frame at whose boundary the first
+  // apply loads, so that they fall between that boundary and the read time.
+  // The run fails unless the model loads the apply at that boundary and reads
+  // the next frame at the first valid word after them.
+  typedef enum {
+    IDLE_WAITING,
+    IDLE_RUNNING,
+    IDLE_PLACED
+  } idle_state_e;
+
+  int          idle_clocks;
+  int          idle_left;
+  idle_state_e idle_state;
+  int          idle_port_run;  // idle clocks the ports saw before the read time
+  int          idle_port_count;
+
+  function automatic void place_idle_clocks(bit valid);
+    int frame;
+    frame = int'(cfec_dpi_case("apply_frame"));
+    if (idle_state == IDLE_WAITING) begin
+      if (valid && cfec_dpi_next_boundary() >= 0 &&
+          cfec_dpi_next_boundary() == cfec_dpi_valid_clock() && cfec_dpi_next_frame() == frame &&
+          cfec_dpi_apply_pending() != 0) begin
+        idle_left  <= idle_clocks;
+        idle_state <= IDLE_RUNNING;
+        $display("%t %0d idle clocks after the last valid word before frame %0d", $time,
+                 idle_clocks, frame);
+      end
+    end else if (idle_state == IDLE_RUNNING && valid) begin
+      if (cfec_dpi_apply_pending() != 0 || cfec_dpi_next_frame() != frame + 1) begin
+        fail($sformatf("the idle clocks did not end at the read time of frame %0d with the apply loaded",
+                       frame));
+      end
+      idle_state <= IDLE_PLACED;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || in_valid) begin
+      if (idle_state == IDLE_PLACED && idle_port_run < 0 && in_valid) idle_port_run <= idle_port_count;
+      idle_port_count <= 0;
+    end else begin
+      idle_port_count <= idle_port_count + 1;
+    end
+  end
+
   // DRIVER
   // The model sees every clock exactly as the design samples it, rst_n included.
   // The design takes the samples of a model clock one clock later, so the
@@ -168,7 +216,13 @@ module cfec_top_tb;
       model_notice <= presetn_notice;
       if (model_presetn && !presetn) check_presetn_fall();
       model_presetn <= presetn;
+      if (idle_left > 0) cfec_dpi_hold(1);
       cfec_dpi_clock(int'(next_rst_n), next_valid, next_strobe, next_i, next_q, next_factor);
+      if (idle_left > 0) begin
+        cfec_dpi_hold(0);
+        idle_left <= idle_left - 1;
+      end
+      if (idle_clocks > 0) place_idle_clocks(next_valid);
 
       // Frame ends of the read side, assuming no idle clocks
       if (cfec_dpi_next_boundary() >= 0) begin
@@ -979,6 +1033,10 @@ module cfec_top_tb;
     resyncs_seen      = 0;
     model_apply_clock = -1;
     gap_apply_state   = 0;
+    idle_left         = 0;
+    idle_state        = IDLE_WAITING;
+    idle_port_run     = -1;
+    idle_port_count   = 0;
     timed_reset_done  = 1'b0;
     if (!$value$plusargs("gap_apply=%d", gap_apply)) gap_apply = -1;
     if (!$value$plusargs("presetn_after_frame=%d", presetn_after_frame)) presetn_after_frame = -1;
@@ -1001,6 +1059,7 @@ module cfec_top_tb;
       $fatal(1, "FAIL: cannot open case %s", case_path);
     end
     run_clocks = cfec_dpi_case("clocks");
+    idle_clocks = int'(cfec_dpi_case("apply_idle_clocks"));
     backpressure_percent = int'(cfec_dpi_case("backpressure_percent"));
     datapath_reset_clock = cfec_dpi_case("datapath_reset_clock");
     interface_reset_clock = cfec_dpi_case("interface_reset_clock");
@@ -1047,6 +1106,11 @@ module cfec_top_tb;
       fail("an apply of the case never went out");
     if (cfec_dpi_case("resync_frame") >= 0 && !resynced) fail("the resync of the case never went out");
     if (gap_apply >= 0 && gap_apply_state != 2) fail("the apply in the synchronization gap never went out");
+    if (idle_clocks > 0 && idle_state != IDLE_PLACED) fail("the idle clocks of the case never went out");
+    if (idle_clocks > 0 && idle_state == IDLE_PLACED && idle_port_run != idle_clocks) begin
+      fail($sformatf("the ports saw %0d idle clocks before the read time, not %0d", idle_port_run,
+                     idle_clocks));
+    end
     if (reset_after_resync != -1000 && !timed_reset_done) fail("the timed rst_n never went out");
     if (presetn_after_frame >= 0 && interface_reset_clock >= 0)
       fail("the timed presetn never went out");
