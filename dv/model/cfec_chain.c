@@ -79,7 +79,30 @@ static int load_dropped(const cfec_chain_t *chain, long load_clock) {
 }
 
 /* DATAPATH RESET */
+static void produce_frame(cfec_chain_t *chain, const cfec_read_frame_t *read, int writes);
+
+/* The design counts a block once it drains, which can be before the model
+   would decode its frame whole. The row writes of the frame being read are
+   therefore made up to the last data clock read before the reset, and the
+   blocks that drain are counted but never sent. */
+static void count_read_blocks(cfec_chain_t *chain) {
+  const cfec_read_frame_t *read;
+  long clocks;
+  int writes;
+
+  if (chain->read_produced >= chain->read_total) return;
+  read = &chain->reads[chain->read_produced];
+  clocks = chain->valid_clock - read->read_time;
+  if (clocks <= 0) return;
+  if (clocks > cfec_data_clocks(read->cores)) clocks = cfec_data_clocks(read->cores);
+  writes = read->cores == 3 ? 3 * (int)(clocks / 4) : (int)clocks;
+  chain->count_only = 1;
+  produce_frame(chain, read, writes);
+  chain->count_only = 0;
+}
+
 static void restart(cfec_chain_t *chain) {
+  count_read_blocks(chain);
   chain->bound_until = LONG_MIN;
   cfec_tracker_reset(&chain->tracker, chain->n);
   for (int p = 0; p < CFEC_CORES; p++) {
@@ -104,6 +127,7 @@ static void restart(cfec_chain_t *chain) {
   cfec_decoder_reset(chain->decoder);
   cfec_output_restart(&chain->output);
   chain->restart_frames = chain->output.frame_total;
+  chain->restart_blocks = chain->output.history_total;
   chain->restarts++;
 }
 
@@ -511,11 +535,14 @@ static void synchronize(cfec_chain_t *chain) {
 static void take_drained(cfec_chain_t *chain) {
   cfec_drained_block_t block;
   while (cfec_decoder_pop(chain->decoder, &block)) {
-    cfec_output_block(&chain->output, &block, &chain->map[(block.user >> 3) & 1], block.user >> 4);
+    const cfec_interleave_map_t *map = &chain->map[(block.user >> 3) & 1];
+    if (chain->count_only) cfec_output_count(&chain->output, &block, map, block.user & 7);
+    else cfec_output_block(&chain->output, &block, map, block.user >> 4);
   }
 }
 
-static void produce_frame(cfec_chain_t *chain, const cfec_read_frame_t *read) {
+/* Row writes of a frame, all of them or the first writes */
+static void produce_frame(cfec_chain_t *chain, const cfec_read_frame_t *read, int writes) {
   const cfec_geometry_t *geometry = &chain->geometry;
   int n = chain->n;
   int cores = read->cores;
@@ -569,6 +596,7 @@ static void produce_frame(cfec_chain_t *chain, const cfec_read_frame_t *read) {
   /* Row writes into the window */
   for (int first = 0; first < CFEC_BLOCKS_PER_FRAME * n; first += rows_per_write) {
     int write_index = first / rows_per_write;
+    if (writes >= 0 && write_index >= writes) break;
     int count = rows_per_write * n;
     cfec_row_write_t write;
 
@@ -674,7 +702,7 @@ void cfec_chain_clock(cfec_chain_t *chain, int rst_n, const cfec_channel_clock_t
   while (chain->read_produced < chain->read_total) {
     const cfec_read_frame_t *read = &chain->reads[chain->read_produced];
     if (chain->valid_clock < read->read_time + cfec_data_clocks(read->cores) - 1) break;
-    produce_frame(chain, read);
+    produce_frame(chain, read, -1);
     chain->read_produced++;
   }
 

@@ -96,6 +96,8 @@ typedef struct cfec_chain {
   cfec_output_model_t output;
   long restarts;
   int restart_frames;           /* stream frames finished before the last rst_n */
+  int count_only;                /* drained blocks are counted and not sent */
+  long restart_blocks;          /* blocks counted before the last rst_n */
 } cfec_chain_t;
 
 int cfec_chain_init(cfec_chain_t *chain, int n, const cfec_config_t *config);

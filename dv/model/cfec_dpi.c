@@ -277,19 +277,57 @@ long long cfec_dpi_block_sent(int frame_count, int block) {
 }
 
 /* COUNTERS */
-/* Model counter after a number of drained blocks: 0-3 CORR_ONES, 4-7
-   CORR_ZEROS, 8 BLOCKS_UNCORRECTABLE. -1 when the model has not drained that
-   many blocks. */
-long long cfec_dpi_counter(long long blocks, int which) {
-  const cfec_output_model_t *output = &dpi_chain.output;
+/* A block still in the window when rst_n falls is never counted. The model
+   counts its blocks a little ahead of the design, so the design's
+   BLOCKS_DECODED after the reset splits the model's blocks of that time:
+   those up to it were counted, and the rest up to the model's own count at
+   the reset never are.
+   The model has made the row writes of 8 clocks more than the design has
+   read, and the design counts a block some clocks after it drains, so at
+   most four blocks lie between. */
+enum { UNCOUNTED_LIMIT = 4 };
+
+static long long dpi_counted_at_reset = -1;
+static long long dpi_reset_mark;
+
+/* 0 when blocks is a count the design can have at the last rst_n, -1 when it
+   lies outside the model's blocks of that time, -2 when the model has already
+   drained a block after the reset, so the split is no longer known */
+int cfec_dpi_counted_at_reset(long long blocks) {
+  long long mark = dpi_chain.restart_blocks;
+  if (dpi_chain.restarts == 0 || blocks > mark || blocks < mark - UNCOUNTED_LIMIT) return -1;
+  if (dpi_chain.output.history_total > mark) return -2;
+  dpi_counted_at_reset = blocks;
+  dpi_reset_mark = mark;
+  return 0;
+}
+
+int cfec_dpi_reset_split(void) { return dpi_counted_at_reset >= 0; }
+
+long long cfec_dpi_reset_mark(void) { return dpi_chain.restarts ? dpi_chain.restart_blocks : -1; }
+
+static long long history_value(long long index, int which) {
   const cfec_counters_t *totals;
   static const cfec_counters_t zero;
-
-  if (blocks > output->history_total) return -1;
-  totals = blocks == 0 ? &zero : &output->history[blocks - 1];
+  totals = index == 0 ? &zero : &dpi_chain.output.history[index - 1];
   if (which < 4) return (long long)totals->corrected_ones[which];
   if (which < 8) return (long long)totals->corrected_zeros[which - 4];
   return (long long)totals->blocks_uncorrectable;
+}
+
+/* Model counter after a number of counted blocks: 0-3 CORR_ONES, 4-7
+   CORR_ZEROS, 8 BLOCKS_UNCORRECTABLE. -1 when the model has not drained that
+   many blocks. */
+long long cfec_dpi_counter(long long blocks, int which) {
+  long long index = blocks;
+  long long skipped = 0;
+
+  if (dpi_counted_at_reset >= 0 && blocks > dpi_counted_at_reset) {
+    index = dpi_reset_mark + blocks - dpi_counted_at_reset;
+    skipped = history_value(dpi_reset_mark, which) - history_value(dpi_counted_at_reset, which);
+  }
+  if (index > dpi_chain.output.history_total) return -1;
+  return history_value(index, which) - skipped;
 }
 
 long long cfec_dpi_blocks_drained(void) { return dpi_chain.output.history_total; }

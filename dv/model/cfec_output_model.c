@@ -102,6 +102,11 @@ static void count_block(cfec_output_model_t *output, const cfec_drained_block_t 
   output->history[output->history_total++] = *totals;
 }
 
+void cfec_output_count(cfec_output_model_t *output, const cfec_drained_block_t *block,
+                       const cfec_interleave_map_t *map, int position) {
+  count_block(output, block, map, position);
+}
+
 void cfec_output_block(cfec_output_model_t *output, const cfec_drained_block_t *block,
                        const cfec_interleave_map_t *map, int frame_count) {
   int n = output->geometry.n;

@@ -64,6 +64,9 @@ void cfec_output_free(cfec_output_model_t *output);
 void cfec_output_restart(cfec_output_model_t *output);
 
 /* One drained block, with the interleaver map of its frame's core count */
+/* Counts a drained block without passing it to the stream */
+void cfec_output_count(cfec_output_model_t *output, const cfec_drained_block_t *block,
+                       const cfec_interleave_map_t *map, int position);
 void cfec_output_block(cfec_output_model_t *output, const cfec_drained_block_t *block,
                        const cfec_interleave_map_t *map, int frame_count);
 

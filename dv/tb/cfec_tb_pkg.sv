@@ -72,6 +72,9 @@ package cfec_tb_pkg;
     input int which
   );
   import "DPI-C" function longint cfec_dpi_blocks_drained();
+  import "DPI-C" function int cfec_dpi_counted_at_reset(input longint blocks);
+  import "DPI-C" function longint cfec_dpi_reset_mark();
+  import "DPI-C" function int cfec_dpi_reset_split();
   import "DPI-C" function longint cfec_dpi_decoder_event(input int which);
   import "DPI-C" function int cfec_dpi_flip_frame(input int k);
   import "DPI-C" function void cfec_dpi_close();

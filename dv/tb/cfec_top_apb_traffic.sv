@@ -28,6 +28,8 @@ module cfec_top_apb_traffic
   localparam longint TB_FRAME_QUIET = 40;  // clocks after a frame with a testbench request
   localparam int MIN_ROUNDS = 3;
   localparam int EWMA_RESET = 65536;
+  localparam int BER_EDGE_RESET = 8;
+  localparam int EWMA_SHIFT_RESET = 3;
 
   // REGISTER MAP
   localparam logic [11:0] ADDR_ID = 12'h000;
@@ -100,6 +102,7 @@ module cfec_top_apb_traffic
   bit            shadows_written;
   bit            counters_checked;  // off once a reset has parted the design from the model
   longint        frames_base;  // frames the sink took before the last presetn
+  longint        frames_snapshot;  // frames the sink took before the last snapshot clock
   longint        tb_frame_clock;  // last clock in a frame of the testbench's own requests
   bit            running;  // both resets have risen once
 
@@ -123,7 +126,7 @@ module cfec_top_apb_traffic
   longint margin_history   [HISTORY]                [TRIBS];
   longint samples_history  [HISTORY];
   int     noise_history    [HISTORY]                [TRIBS];
-  bit     ber_checked;  // off once presetn has cleared the counters
+  bit     ber_checked;  // off once presetn has cleared the counters under other case values
   bit     noise_checked;  // off when a modulation change or presetn moves the rules
   int     ber_edge;
   int     ewma_shift;
@@ -152,11 +155,10 @@ module cfec_top_apb_traffic
       weighted = (mean * reciprocal) >>> 8;
       if (weighted > 'hFFFF) weighted = 'hFFFF;
       step = (weighted <<< 8) - longint'(ewma[t]);
-      ewma[t] = int'(longint'(ewma[t]) + (step >>> ewma_shift));
+      ewma[t] = int'(longint'(ewma[t]) + (step >>> (reset_set() ? EWMA_SHIFT_RESET : ewma_shift)));
       for (int k = 0; k < SWITCH_CANDIDATES; k++) begin
         step = (weighted <<< 8) - longint'(shift_ewma[k][t]);
-        shift_ewma[k][t] = int'(longint'(shift_ewma[k][t]) +
-                                (step >>> (shift_next >= 0 && switched(k) ? shift_next : ewma_shift)));
+        shift_ewma[k][t] = int'(longint'(shift_ewma[k][t]) + (step >>> candidate_shift(k)));
       end
       error_sum[t] = 0;
     end
@@ -180,15 +182,96 @@ module cfec_top_apb_traffic
     return switch_clock >= 0 && clock >= switch_clock + longint'(k);
   endfunction
 
+  // BER_EDGE AND EWMA_SHIFT ACROSS PRESETN
+  // The reset values govern the words from the clock after the first low
+  // clock. The counters restart from zero at a clock near the rise that the
+  // pipeline decides, so a read after presetn must equal the reference at some
+  // recent clock less the reference at some clock around the rise.
+  localparam int BASE_SPAN = int'(SETTLE) + 8;
+  localparam int RISE_BASE = int'(SETTLE) + 3;  // entry of the rise
+  longint presetn_fall;  // first low clock of the last presetn, -1 none
+  longint presetn_rise;  // first high clock after it, -1 while low or none
+  bit     base_taken;
+  longint base_margin[BASE_SPAN][SWITCH_CANDIDATES][TRIBS];
+  longint base_samples[BASE_SPAN];
+
+  function automatic bit reset_set();
+    return presetn_fall >= 0 && clock > presetn_fall;
+  endfunction
+
+  function automatic int candidate_edge(int k);
+    if (reset_set()) return BER_EDGE_RESET;
+    return edge_next >= 0 && switched(k) ? edge_next : ber_edge;
+  endfunction
+
+  function automatic int candidate_shift(int k);
+    if (reset_set()) return EWMA_SHIFT_RESET;
+    return shift_next >= 0 && switched(k) ? shift_next : ewma_shift;
+  endfunction
+
+  function automatic longint base_clock(int b);
+    return presetn_rise - SETTLE - 3 + longint'(b);
+  endfunction
+
+  // Counters since the rise against the history, candidates of one switch
+  // time kept apart
+  function automatic bit since_presetn(longint value, longint seen_clock, int which, int t);
+    if (!base_taken) return 1'b0;
+    for (longint k = seen_clock - SETTLE; k <= seen_clock + 4; k++) begin
+      int slot;
+      if (k < 0 || k >= clock || clock - k >= HISTORY) continue;
+      slot = int'(k % HISTORY);
+      for (int b = 0; b < BASE_SPAN; b++) begin
+        if (base_clock(b) > k) continue;
+        if (which == 1) begin
+          if (samples_history[slot] - base_samples[b] == value) return 1'b1;
+        end else if (edge_next < 0) begin
+          if (margin_history[slot][t] - base_margin[b][0][t] == value) return 1'b1;
+        end else begin
+          for (int c = 0; c < SWITCH_CANDIDATES; c++) begin
+            if (edge_history[slot][c][t] - base_margin[b][c][t] == value) return 1'b1;
+          end
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // The testbench writes the case values again after its presetn, so the
+  // tracker registers stay comparable only when those are the reset values of
+  // BER_EDGE, EWMA_SHIFT and MOD.
+  function automatic void take_case_values();
+    for (int k = 0; k < CONFIGS; k++) case_values[k] = 32'(cfec_dpi_case(config_key(k)));
+    if (case_values[3][15:8] != 8'(BER_EDGE_RESET) || case_values[3][6:4] != 3'(EWMA_SHIFT_RESET)) begin
+      ber_checked   = 1'b0;
+      noise_checked = 1'b0;
+    end
+    if (case_values[0][0] || modulation_16qam) noise_checked = 1'b0;
+    counter_base = '{default: 0};
+    margin_base  = '{default: 0};
+    samples_base = 0;
+  endfunction
+
+  function automatic void take_base();
+    for (int b = 0; b < BASE_SPAN; b++) begin
+      int slot;
+      slot = int'(base_clock(b) % HISTORY);
+      base_samples[b] = samples_history[slot];
+      for (int t = 0; t < TRIBS; t++) base_margin[b][0][t] = margin_history[slot][t];
+      if (edge_next >= 0) base_margin[b] = edge_history[slot];
+    end
+    base_taken = 1'b1;
+  endfunction
+
   function automatic void track(int t, int value);
     int error;
     int amplitude;
     error = value - decision_level(value);
     amplitude = value < 0 ? -value : value;
     error_sum[t] += longint'(error * error);
-    if (amplitude < ber_edge) ber_margin[t]++;
+    if (amplitude < (reset_set() ? BER_EDGE_RESET : ber_edge)) ber_margin[t]++;
     for (int k = 0; k < SWITCH_CANDIDATES; k++) begin
-      if (amplitude < (edge_next >= 0 && switched(k) ? edge_next : ber_edge)) edge_margin[k][t]++;
+      if (amplitude < candidate_edge(k)) edge_margin[k][t]++;
     end
   endfunction
 
@@ -242,17 +325,34 @@ module cfec_top_apb_traffic
     if (!rst_n || !presetn) quiet_until = clock + (presetn ? QUIET_CLOCKS : PRESETN_QUIET_CLOCKS);
 
     // Only the resets after the first start part the registers from the model
-    if (running && (!rst_n || !presetn)) begin
+    if (running && (!rst_n || !presetn)) model_compared = 1'b0;
+    if (running && !presetn) begin
       counters_checked = 1'b0;
-      model_compared = 1'b0;
       have_counts = 1'b0;
     end
     if (running && !presetn) begin
-      ber_checked = 1'b0;
+      if (presetn_rise >= 0 || presetn_fall < 0) begin
+        presetn_fall = clock;
+        presetn_rise = -1;
+        base_taken = 1'b0;
+        take_case_values();
+      end
       frames_base = cfec_top_tb.frames_with_tlast;
-      if (ewma_shift != 3 || shift_next >= 0) noise_checked = 1'b0;
+    end
+    if (presetn_fall >= 0 && presetn_rise < 0 && presetn) presetn_rise = clock;
+    if (presetn_rise >= 0 && !base_taken && clock == presetn_rise + 4) take_base();
+
+    // Only a lone rst_n leaves the decoder counters comparable
+    if (running && !rst_n && presetn) begin
+      split_due  = 1'b1;
+      split_from = clock + 1;
     end
     if (rst_n && presetn) running = 1'b1;
+
+    // Frames the sink took before the clock of a snapshot
+    if (presetn && cfec_top_tb.psel && cfec_top_tb.penable && pready && cfec_top_tb.pwrite &&
+        cfec_top_tb.paddr == ADDR_CTRL && (cfec_top_tb.pwdata & (CTRL_SNAPSHOT | CTRL_SNAPSHOT_CLEAR)) != 0)
+      frames_snapshot = cfec_top_tb.frames_with_tlast - frames_base;
     clock++;
   end
 
@@ -405,7 +505,11 @@ module cfec_top_apb_traffic
                           input bit at_once = 1'b0);
     data  = '0;
     error = 1'b0;
-    while (!at_once && (!bus_free() || testbench_frame())) @(posedge clk);
+    // A round that waits across presetn holds values from before it
+    while (!at_once && (!bus_free() || testbench_frame())) begin
+      @(posedge clk);
+      if (!presetn) interrupted = 1'b1;
+    end
     cfec_top_tb.psel    <= 1'b1;
     cfec_top_tb.penable <= 1'b0;
     cfec_top_tb.pwrite  <= write;
@@ -497,6 +601,46 @@ module cfec_top_apb_traffic
     end
   endfunction
 
+  // The first candidate, and from presetn on counted from its rise
+  function automatic longint reference_margin(longint seen_clock, int t);
+    int slot;
+    longint value;
+    slot  = int'(seen_clock % HISTORY);
+    value = edge_next >= 0 ? edge_history[slot][0][t] : margin_history[slot][t];
+    if (base_taken) value -= base_margin[RISE_BASE][0][t];
+    return value;
+  endfunction
+
+  function automatic bit tracker_match(longint value, longint seen_clock, int which, int t);
+    if (presetn_fall >= 0) return since_presetn(value, seen_clock, which, t);
+    return in_history(value, seen_clock, which, t);
+  endfunction
+
+  // ACROSS A LONE RST_N
+  // The first snapshot after the reset holds every block counted before it,
+  // because no block after it has drained yet. Its BLOCKS_DECODED tells the
+  // model which of its blocks the reset cut short, and the blocks after the
+  // reset are compared from there on.
+  bit     split_due;
+  longint split_from;  // first clock after the reset
+
+  function automatic void take_split(longint blocks);
+    int result;
+    split_due = 1'b0;
+    result = cfec_dpi_counted_at_reset(blocks);
+    compared["rst_n splits"]++;
+    $display("%t apb traffic: BLOCKS_DECODED %0d after rst_n, the model had counted %0d", $time,
+             blocks, cfec_dpi_reset_mark());
+    if (result == -2) begin
+      fail("the first snapshot after rst_n came after the model drained a later block");
+      counters_checked = 1'b0;
+    end else if (result != 0) begin
+      fail($sformatf("BLOCKS_DECODED is %0d after rst_n, the model had counted %0d blocks", blocks,
+                     cfec_dpi_reset_mark()));
+      counters_checked = 1'b0;
+    end
+  endfunction
+
   // With +apb_snapshot_clear every other round clears the counters with its
   // snapshot, and the values before each clear are added back, so that the
   // sums must still follow the model and the reference.
@@ -508,7 +652,6 @@ module cfec_top_apb_traffic
 
   task automatic check_counters();
     longint snapshot_clock;
-    longint frames_at_snapshot;
     longint value;
     longint blocks;
     longint cleared_blocks;  // blocks counted before the last clear
@@ -518,7 +661,6 @@ module cfec_top_apb_traffic
     clearing = clear_counters && counters_checked && ber_checked && (rounds / 7) % 2 == 1;
     write_register(ADDR_CTRL, clearing ? CTRL_SNAPSHOT_CLEAR : CTRL_SNAPSHOT);
     snapshot_clock = clock - 2;
-    frames_at_snapshot = cfec_top_tb.frames_with_tlast - frames_base;
     read_counter(ADDR_BLOCKS_DECODED, counts[0]);
     read_counter(ADDR_BLOCKS_UNCORRECTABLE, counts[1]);
     for (int l = 0; l < CORES; l++) begin
@@ -531,6 +673,7 @@ module cfec_top_apb_traffic
     // Decoder counters against the model
     cleared_blocks = counter_base[0];
     blocks = cleared_blocks + counts[0];
+    if (counters_checked && split_due && snapshot_clock >= split_from) take_split(blocks);
     if (!counters_checked) begin
     end else if (cfec_dpi_counter(blocks, 0) < 0 || blocks == 0) begin
       skipped_counter_checks++;
@@ -550,9 +693,9 @@ module cfec_top_apb_traffic
       counter_base = counts;
       clears++;
     end
-    if (counts[COUNTERS-1] > frames_at_snapshot + 1 || counts[COUNTERS-1] + 2 < frames_at_snapshot) begin
+    if (counts[COUNTERS-1] != frames_snapshot) begin
       fail($sformatf("FRAMES_OUT is %0d at a snapshot after the sink took %0d frames",
-                     counts[COUNTERS-1], frames_at_snapshot));
+                     counts[COUNTERS-1], frames_snapshot));
     end
     if (have_counts) begin
       for (int k = 0; k < COUNTERS; k++) begin
@@ -573,19 +716,21 @@ module cfec_top_apb_traffic
       value += margin_base[t];
       if (clearing) margin_base[t] = value;
       if (!interrupted && ber_checked && history_kept(snapshot_clock) &&
-          !in_history(value, snapshot_clock, 0, t)) begin
+          !tracker_match(value, snapshot_clock, 0, t)) begin
         fail($sformatf("BER_MARGIN[%0d] is %0d, the reference had %0d at the snapshot", t, value,
-                       margin_history[int'(snapshot_clock%HISTORY)][t]));
+                       reference_margin(snapshot_clock, t)));
       end
     end
     read_counter(ADDR_BER_SAMPLES, value);
     value += samples_base;
     if (clearing) samples_base = value;
     if (!interrupted && ber_checked) compared[clearing ? "counters cleared" : "BER counters"]++;
+    if (!interrupted && ber_checked && base_taken) compared["BER counters after presetn"]++;
     if (!interrupted && ber_checked && history_kept(snapshot_clock) &&
-        !in_history(value, snapshot_clock, 1, 0)) begin
+        !tracker_match(value, snapshot_clock, 1, 0)) begin
       fail($sformatf("BER_SAMPLES is %0d, the reference had %0d at the snapshot", value,
-                     samples_history[int'(snapshot_clock%HISTORY)]));
+                     samples_history[int'(snapshot_clock%HISTORY)] -
+                     (base_taken ? base_samples[RISE_BASE] : 0)));
     end
   endtask
 
@@ -690,6 +835,7 @@ module cfec_top_apb_traffic
 
   task automatic check_noise_var();
     if (noise_checked) compared["NOISE_VAR"]++;
+    if (noise_checked && presetn_fall >= 0) compared["NOISE_VAR after presetn"]++;
     for (int t = 0; t < TRIBS; t++) begin
       logic [31:0] data;
       read_register(ADDR_NOISE_VAR + 12'(4 * t), data);
@@ -966,7 +1112,12 @@ module cfec_top_apb_traffic
     shadows_written = 1'b0;
     have_counts = 1'b0;
     counters_checked = 1'b1;
+    split_due = 1'b0;
+    presetn_fall = -1;
+    presetn_rise = -1;
+    base_taken = 1'b0;
     frames_base = 0;
+    frames_snapshot = 0;
     tb_frame_clock = -1000;
     clock = 0;
     quiet_until = 0;
@@ -1054,6 +1205,11 @@ module cfec_top_apb_traffic
           rounds++;
           continue;
         end
+        if (split_due) begin
+          check_counters();
+          rounds++;
+          continue;
+        end
         case (rounds % 7)
           0: check_counters();
           1: check_interrupts();
@@ -1076,6 +1232,11 @@ module cfec_top_apb_traffic
       if (rounds < MIN_ROUNDS) fail($sformatf("only %0d rounds of APB traffic ran", rounds));
       if (apply_frame >= 0 && !apply_seen_done) fail("the apply of every CFG register never loaded");
       if (both_resets_clock >= 0) fail("the resets together never went out");
+      if (split_due && counters_checked) fail("no counter snapshot after rst_n");
+      if (base_taken && ber_checked && !compared.exists("BER counters after presetn"))
+        fail("no BER counter check after presetn");
+      if (base_taken && noise_checked && !compared.exists("NOISE_VAR after presetn"))
+        fail("no NOISE_VAR check after presetn");
     end
   end
 

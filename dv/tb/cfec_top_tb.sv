@@ -1121,7 +1121,9 @@ module cfec_top_tb;
     cfec_dpi_hold(1);
     repeat (400) @(posedge clk);
     check_status();
-    if (datapath_reset_clock == -1 && interface_reset_clock == -1 && !timed_reset_done) begin
+    // After a lone rst_n the counters compare once the model knows what it cut short
+    if (interface_reset_clock == -1 && !timed_reset_done &&
+        (datapath_reset_clock == -1 || cfec_dpi_reset_split() != 0)) begin
       check_interrupts();
       read_counters();
     end
