@@ -103,6 +103,8 @@ module cfec_top_apb_traffic
   bit            counters_checked;  // off once a reset has parted the design from the model
   longint        frames_base;  // frames the sink took before the last presetn
   longint        frames_snapshot;  // frames the sink took before the last snapshot clock
+  longint        frames_snapshot_low;
+  longint        frames_earlier[2];
   longint        tb_frame_clock;  // last clock in a frame of the testbench's own requests
   bit            running;  // both resets have risen once
 
@@ -349,10 +351,15 @@ module cfec_top_apb_traffic
     end
     if (rst_n && presetn) running = 1'b1;
 
-    // Frames the sink took before the clock of a snapshot
+    // Frames the sink took before the clock of a snapshot and two clocks
+    // earlier, because the specification gives no clock for the increment
     if (presetn && cfec_top_tb.psel && cfec_top_tb.penable && pready && cfec_top_tb.pwrite &&
-        cfec_top_tb.paddr == ADDR_CTRL && (cfec_top_tb.pwdata & (CTRL_SNAPSHOT | CTRL_SNAPSHOT_CLEAR)) != 0)
+        cfec_top_tb.paddr == ADDR_CTRL && (cfec_top_tb.pwdata & (CTRL_SNAPSHOT | CTRL_SNAPSHOT_CLEAR)) != 0) begin
       frames_snapshot = cfec_top_tb.frames_with_tlast - frames_base;
+      frames_snapshot_low = frames_earlier[1] - frames_base;
+    end
+    frames_earlier[1] = frames_earlier[0];
+    frames_earlier[0] = cfec_top_tb.frames_with_tlast;
     clock++;
   end
 
@@ -693,7 +700,7 @@ module cfec_top_apb_traffic
       counter_base = counts;
       clears++;
     end
-    if (counts[COUNTERS-1] != frames_snapshot) begin
+    if (counts[COUNTERS-1] > frames_snapshot || counts[COUNTERS-1] < frames_snapshot_low) begin
       fail($sformatf("FRAMES_OUT is %0d at a snapshot after the sink took %0d frames",
                      counts[COUNTERS-1], frames_snapshot));
     end
@@ -1118,6 +1125,8 @@ module cfec_top_apb_traffic
     base_taken = 1'b0;
     frames_base = 0;
     frames_snapshot = 0;
+    frames_snapshot_low = 0;
+    frames_earlier = '{default: 0};
     tb_frame_clock = -1000;
     clock = 0;
     quiet_until = 0;
