@@ -590,6 +590,15 @@ counters at the end.
        ``top_qam16_apb_core_dies_n32``, ``top_mix10_apb_n32``,
        ``top_qpsk_apb_both_resets_n32``, ``top_qpsk_apb_snapshot_clear_n32``
      -
+   * - a port stopped by an apply, with 16 idle clocks between the boundary
+       where the apply loads and the read time of that frame, at both sizes
+     - ``top_qpsk_stop_idle_n32``, ``top_qpsk_stop_idle_n128``
+     -
+   * - every counter across a lone ``rst_n`` in mid-traffic, and the tracker
+       counters and ``NOISE_VAR`` across a lone ``presetn`` after an apply of
+       ``BER_EDGE`` and ``EWMA_SHIFT``
+     - ``top_qpsk_apb_rst_counters_n32``, ``top_qpsk_apb_presetn_tracker_n32``
+     -
 
 A case file can rewire the fan-out for the switched frames
 (``switch_port_core``), and ``mix`` draws a whole scenario from the case's
@@ -682,7 +691,9 @@ the testbench after each reset and in the frames of its own applies. It checks:
 
 - one snapshot of the counters, with every decoder counter equal to the
   model's sum over exactly the blocks that ``BLOCKS_DECODED`` counts since
-  the last clear, and ``FRAMES_OUT`` within a frame of the sink's count;
+  the last clear, and ``FRAMES_OUT`` equal to the frames the sink took before
+  the clock of the snapshot or before one of the two clocks ahead of it,
+  because the specification gives no clock for its increment;
 - ``BER_MARGIN``, ``BER_SAMPLES`` and ``NOISE_VAR`` against a reference that
   it computes from the sample ports by the rules of the channel-quality
   tracker, equal to its value at some clock up to 64 clocks before the read;
@@ -716,6 +727,36 @@ of ``BER_EDGE`` or ``EWMA_SHIFT`` the reference keeps one count and one E for
 every clock from the model's load to 23 clocks after it at which the new value
 may take over, and a read must match one of them. An apply of ``MOD`` turns
 the ``NOISE_VAR`` check off.
+
+Across a lone ``rst_n`` the decoder counters stay under check. The traffic
+takes its first snapshot after the reset before any later block can drain, so
+its ``BLOCKS_DECODED`` holds every block counted before the reset. When
+``rst_n`` falls, the model makes the row writes of the frame being read up to
+the last data clock read and counts the blocks that drain, so its count is
+never below the design's. The snapshot's count must lie at most four blocks
+below the model's, and the model's blocks between the two are the ones the
+reset cut short, which every later snapshot and the final comparison leave
+out. The case fails when no snapshot follows the reset.
+
+Across a lone ``presetn`` the reference takes the reset values of
+``BER_EDGE`` and ``EWMA_SHIFT`` from the word after the first low clock. The
+counters restart at a clock near the rise that the pipeline decides, so a
+read must equal the reference at some clock up to 64 clocks before it, less
+the reference at some clock from 67 clocks before the rise to 4 after it.
+These checks stay on only when the case's own values of ``BER_EDGE``,
+``EWMA_SHIFT`` and ``MOD`` are the reset values, because the testbench writes
+the case values again after its ``presetn``. A round whose transfers wait
+across ``presetn`` is treated as cut by it. The case fails when no tracker
+check follows the reset. ``top_qpsk_apb_presetn_tracker_n32`` is a known
+issue, because the design counts the word of the first low clock with the
+reset ``BER_EDGE``.
+
+The case key ``apply_idle_clocks`` holds the input idle for that many clocks
+right after the last valid word of the frame before ``apply_frame``, which is
+the boundary where the apply loads. The run fails unless the model still has
+the apply pending there, loads it and reads the next frame at the first valid
+word after the idle clocks, and the sample ports saw exactly that many idle
+clocks.
 
 For the repeated symbols at the skew limit, the design and the model serve
 the lane again with a lead of 2 and count no overflow, although the spread of

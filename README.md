@@ -101,7 +101,7 @@ notes.
 | Per-core clock gates of a disabled core | built, unit tested, cover point `c_core_clock_stopped` hit, and every edge of each combiner's gated clock checked against the rule of a stopped core | `make test` (`combiner_n32`) |
 | Deframer, output FIFO, truncation | built, unit tested, top level | `make test` (`output_n32`, `output_n128`), `make formal` (`output_order`) |
 | APB4 registers, shadow configuration, per-core corrected-ones and corrected-zeros counters, uncorrectable-block counters, interrupts | built, unit tested, top level. A drained block and its corrections are counted in one clock, so every snapshot holds the corrections of exactly the blocks it counts. Modulation and core-count changes under traffic pass at both sizes. | `make test` (`regs`, `output_n32`, `top_qpsk_apb_traffic_n32`, `top_qpsk_mode_change_n32`, `top_qpsk_mode_change_n128`, `top_qpsk_core_count_change_n128`) |
-| Resets, each alone in mid-traffic, and an access in the first clock after each | built, top level | `make test` (`top_qpsk_resets_n32`, `top_qpsk_presetn_n32`, `top_qpsk_rst_tready_n32`, `top_qpsk_resets_n128`) |
+| Resets, each alone in mid-traffic, and an access in the first clock after each | built, top level | `make test` (`top_qpsk_resets_n32`, `top_qpsk_presetn_n32`, `top_qpsk_rst_tready_n32`, `top_qpsk_resets_n128`, `top_qpsk_apb_rst_counters_n32`, `top_qpsk_apb_presetn_tracker_n32`) |
 | Fixed latency, output order and frames, no bit flipped twice | proved at small sizes, asserted in simulation at both sizes | `make formal`, `make test` |
 
 ## Measured results
@@ -188,7 +188,7 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Input hold at 75 ps | the SDC's minimum input delay is the smallest clock insertion delay at BC measured in a unit layout before this release (75.0 ps in the hold buffer). The combiner's clean layout measured 65.2 ps to its earliest flop, below it. The window's lookup takes its marks through the crossbar, so the SDC adds 80 ps of their shortest path from a register (107.3 ps in `make synth SYN_BUILD=reduced SYN_TOP=cfec_top`) to those ports only. |
 | Port budgets between units | every block is laid out with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The store's fill and decode blocks hold no register, and the window's drain and lookup blocks pass a few signals straight through, so those paths cross several blocks. The paths between units are timed only in the whole full-size top before placement. |
 | CI time | the requirements aim at half an hour for the six targets. This release candidate took 51 min 25 s on eight cores with a full-size synthesis, layouts and a gate-level build beside it. No run of this release was made on an idle machine, on eight cores or on two. The best eight-core run took 30 min 21 s on an earlier version, and the last two-core run 1 h 27 min 3 s beside other builds. |
-| Known-issue cases in CI | none. Every case in `dv/tests.list` is expected to pass. |
+| Known-issue cases in CI | `top_qpsk_apb_presetn_tracker_n32`, for the `BER_EDGE` row below. Every other case in `dv/tests.list` is expected to pass. |
 | Excluded cover point | `c_budget_drop` cannot be reached at N = 32, and the full-size cases that reach it are built without coverage. It is excluded in `dv/coverage_waivers.txt` with this reason, and `make coverage` prints it. |
 | Mutants | m23 and m32 to m35 left the table because they did not build (their faults trip the elaboration check of the three-core gearbox) and m31 because its line is gone. m05 and m11 left it because their lines are gone. |
 | Full-size decoder smoke case outside CI | `decoder_smoke_errors_n128` needs a full-size decoder model of its own, so it runs from `make test-full`, where it passes on this release. On four or more cores the five `decoder_*_n128` cases in CI check the same decoder bit for bit. |
@@ -198,7 +198,8 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Equal erased frames in the scoreboard | after an output truncation the scoreboard pairs the design's frames with the model's by whole frames in stream order. Inside a run of identical erased frames a lost or duplicated frame cannot be seen in the data, and only the comparison of `OUT_TRUNCATIONS` and `OUT_DROPPED_BEATS` at the end of a case catches it. After `rst_n` the first frame whose first beat matches is still taken. |
 | Proof times on a small machine | `make formal` runs at most as many tasks as there are cores, each with a limit of 600 s, and a task that reaches it fails. At a load average of about 30 the store tasks took up to 549 s, so a busy two-core machine can still reach the limit. |
 | ID bound at the unsynchronized timer | the model checks core IDs only at synchronized frame decisions, so the ID bound at boundaries of the unsynchronized timer is checked only by `deskew_n32` and by the absence of `ID_ALARM` in `top_qpsk_gap_apply*_n32`. A stopped core's aligner starts in hunt when it is enabled again, in the design and the model, and six cases check that `ID_ALARM` stays clear when it is (`top_qpsk_core_count_return_n32`, `top_qam16_core_count_return_n32`, `top_qpsk_core_swap_noise_n32`, `top_qpsk_core_swap_id_n32`, `top_qam16_core_swap_skew_n32`, `top_qpsk_presetn_at_load_n32`). |
-| Stopped port with many idle clocks | a stopped port's lock is held over the idle clocks between an apply's boundary and the frame's read time. Only the deskew unit case stops a core with 8 or more idle clocks there, and no top-level case does. |
 | Edges of the first read after a synchronization | the model counts the read side as synchronized from the read time of the first frame, as the specification says, but after a resynchronization it leaves the synchronized state at its own decision clock, 8 clocks before the design. No case places an apply or `CTRL.RESYNC` within a few clocks of either edge, so those clocks are not checked. |
-| Counters across a lone datapath reset | a block whose drain `rst_n` cuts short is never counted, by the rule of the specification. No top-level case compares the counters across a lone `rst_n`. |
+| Counters across a lone datapath reset | the model does not time the design's drain, so the blocks that `rst_n` cuts short are found from the design's `BLOCKS_DECODED` in the first snapshot after the reset, which must lie at most four blocks below the model's count. The decoder counters are then compared exactly at every snapshot, `FRAMES_OUT` within the two clocks before it, and every counter exactly at the end of the case (`top_qpsk_apb_rst_counters_n32`). |
+| `BER_EDGE` in the first clock of `presetn` | the design counts the sample word of the first low clock of `presetn` in `BER_MARGIN` with the reset value of `BER_EDGE`, while the specification (Resets) lets the reset values govern only the words from the next clock on. `top_qpsk_apb_presetn_tracker_n32` fails on it, and a reference that switches one clock earlier matches the design at all twelve `presetn` placements tried. |
+| `NOISE_VAR` after `presetn` | in three of twelve `presetn` placements tried after an apply of `EWMA_SHIFT`, `NOISE_VAR` read 1 to 3 units away from every candidate of the reference. The cause was not found, and the case in CI is one of the placements that match. |
 | Drawn mixes without resets | the draws of mixes 35 to 46 vary modulation, core count, skews, idle clocks and APB traffic, but the draw has no reset, so resets around applies are covered only by the directed cases. |
