@@ -81,6 +81,10 @@ void cfec_dpi_clock(int rst_n, svBit *valid, svBit *strobe, svBitVecVal *in_i, s
 
   if (dpi_hold) memset(&in, 0, sizeof(in));
   else cfec_channel_next(&dpi_channel, &in);
+
+  /* Idle clocks of a case pass on the line, so the send times of later
+     symbols stay on the testbench's clock */
+  if (dpi_hold == 2) dpi_channel.clock++;
   if (!rst_n) cfec_channel_restart_groups(&dpi_channel);
   cfec_chain_clock(&dpi_chain, rst_n, &in);
 
@@ -149,7 +153,8 @@ int cfec_dpi_identify(const svBitVecVal *data) {
   return best;
 }
 
-/* Input held idle, as at the end of a run before the counters are read */
+/* Input held idle, as at the end of a run before the counters are read (1)
+   or for idle clocks of the case (2) */
 void cfec_dpi_hold(int on) { dpi_hold = on; }
 
 void cfec_dpi_resync(void) { cfec_chain_resync(&dpi_chain); }

@@ -216,7 +216,7 @@ module cfec_top_tb;
       model_notice <= presetn_notice;
       if (model_presetn && !presetn) check_presetn_fall();
       model_presetn <= presetn;
-      if (idle_left > 0) cfec_dpi_hold(1);
+      if (idle_left > 0) cfec_dpi_hold(2);
       cfec_dpi_clock(int'(next_rst_n), next_valid, next_strobe, next_i, next_q, next_factor);
       if (idle_left > 0) begin
         cfec_dpi_hold(0);
@@ -910,8 +910,10 @@ module cfec_top_tb;
                scoreboard.latency_blocks, worst.block, worst.frame);
     end
 
-    // The limit is the product's, so it is checked at full size only
-    if (N == 128 && cfec_dpi_case("backpressure_percent") <= 0 && tready_low_clock < 0) begin
+    // The limit is the product's, so it is checked at full size only, and
+    // without a stall of the input or the sink
+    if (N == 128 && cfec_dpi_case("backpressure_percent") <= 0 && tready_low_clock < 0 &&
+        idle_clocks == 0) begin
       if (scoreboard.latency_blocks == 0) fail("no block latency was measured");
       else if (late > 0) begin
         fail($sformatf("%0d blocks left later than %0d clocks, the latest after %0d", late,
