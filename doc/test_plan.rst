@@ -756,7 +756,8 @@ right after the last valid word of the frame before ``apply_frame``, which is
 the boundary where the apply loads. The run fails unless the model still has
 the apply pending there, loads it and reads the next frame at the first valid
 word after the idle clocks, and the sample ports saw exactly that many idle
-clocks.
+clocks. The latency bound is not checked in such a case, because target 1
+holds for an input without stalls.
 
 For the repeated symbols at the skew limit, the design and the model serve
 the lane again with a lead of 2 and count no overflow, although the spread of
