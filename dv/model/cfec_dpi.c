@@ -82,6 +82,7 @@ long long cfec_dpi_case(const char *key) {
   if (!strcmp(key, "noiseless")) return dpi_case.noiseless;
   if (!strcmp(key, "apply_frame")) return dpi_case.apply_frame;
   if (!strcmp(key, "apply_mode")) return dpi_case.apply_mode;
+  if (!strcmp(key, "apply_idle_clocks")) return dpi_case.apply_idle_clocks;
   if (!strcmp(key, "return_apply_frame")) return dpi_case.return_apply_frame;
   if (!strcmp(key, "resync_frame")) return dpi_case.resync_frame;
   if (!strcmp(key, "edge_cause")) return dpi_case.edge_cause;
@@ -121,6 +122,10 @@ void cfec_dpi_clock(int rst_n, svBit *valid, svBit *strobe, svBitVecVal *in_i, s
   log_input(INPUT_CLOCK, rst_n | (dpi_hold << 1), 0, NULL);
   if (dpi_hold) memset(&in, 0, sizeof(in));
   else cfec_channel_next(&dpi_channel, &in);
+
+  /* Idle clocks of a case pass on the line, so the send times of later
+     symbols stay on the testbench's clock */
+  if (dpi_hold == 2) dpi_channel.clock++;
   if (!rst_n) cfec_channel_restart_groups(&dpi_channel);
   cfec_chain_clock(&dpi_chain, rst_n, &in);
 
@@ -195,7 +200,8 @@ int cfec_dpi_identify(const svBitVecVal *data) {
   return best;
 }
 
-/* Input held idle, as at the end of a run before the counters are read */
+/* Input held idle, as at the end of a run before the counters are read (1)
+   or for idle clocks of the case (2) */
 void cfec_dpi_hold(int on) { dpi_hold = on; }
 
 void cfec_dpi_resync(void) {
@@ -418,19 +424,57 @@ long long cfec_dpi_block_sent(int frame_count, int block) {
 }
 
 /* COUNTERS */
-/* Model counter after a number of drained blocks: 0-3 CORR_ONES, 4-7
-   CORR_ZEROS, 8 BLOCKS_UNCORRECTABLE. -1 when the model has not drained that
-   many blocks. */
-long long cfec_dpi_counter(long long blocks, int which) {
-  const cfec_output_model_t *output = &dpi_chain.output;
+/* A block still in the window when rst_n falls is never counted. The model
+   counts its blocks a little ahead of the design, so the design's
+   BLOCKS_DECODED after the reset splits the model's blocks of that time:
+   those up to it were counted, and the rest up to the model's own count at
+   the reset never are.
+   The model has made the row writes of 8 clocks more than the design has
+   read, and the design counts a block some clocks after it drains, so at
+   most four blocks lie between. */
+enum { UNCOUNTED_LIMIT = 4 };
+
+static long long dpi_counted_at_reset = -1;
+static long long dpi_reset_mark;
+
+/* 0 when blocks is a count the design can have at the last rst_n, -1 when it
+   lies outside the model's blocks of that time, -2 when the model has already
+   drained a block after the reset, so the split is no longer known */
+int cfec_dpi_counted_at_reset(long long blocks) {
+  long long mark = dpi_chain.restart_blocks;
+  if (dpi_chain.restarts == 0 || blocks > mark || blocks < mark - UNCOUNTED_LIMIT) return -1;
+  if (dpi_chain.output.history_total > mark) return -2;
+  dpi_counted_at_reset = blocks;
+  dpi_reset_mark = mark;
+  return 0;
+}
+
+int cfec_dpi_reset_split(void) { return dpi_counted_at_reset >= 0; }
+
+long long cfec_dpi_reset_mark(void) { return dpi_chain.restarts ? dpi_chain.restart_blocks : -1; }
+
+static long long history_value(long long index, int which) {
   const cfec_counters_t *totals;
   static const cfec_counters_t zero;
-
-  if (blocks > output->history_total) return -1;
-  totals = blocks == 0 ? &zero : &output->history[blocks - 1];
+  totals = index == 0 ? &zero : &dpi_chain.output.history[index - 1];
   if (which < 4) return (long long)totals->corrected_ones[which];
   if (which < 8) return (long long)totals->corrected_zeros[which - 4];
   return (long long)totals->blocks_uncorrectable;
+}
+
+/* Model counter after a number of counted blocks: 0-3 CORR_ONES, 4-7
+   CORR_ZEROS, 8 BLOCKS_UNCORRECTABLE. -1 when the model has not drained that
+   many blocks. */
+long long cfec_dpi_counter(long long blocks, int which) {
+  long long index = blocks;
+  long long skipped = 0;
+
+  if (dpi_counted_at_reset >= 0 && blocks > dpi_counted_at_reset) {
+    index = dpi_reset_mark + blocks - dpi_counted_at_reset;
+    skipped = history_value(dpi_reset_mark, which) - history_value(dpi_counted_at_reset, which);
+  }
+  if (index > dpi_chain.output.history_total) return -1;
+  return history_value(index, which) - skipped;
 }
 
 long long cfec_dpi_blocks_drained(void) { return dpi_chain.output.history_total; }
