@@ -741,7 +741,8 @@ size). The read side decides every frame at its read time, and instead of
 reading it, resynchronizes at that frame boundary when:
 
 - the late-lane rule below finds a late lane within the skew limit;
-- no enabled lane has been usable for ``LOST_FRAMES`` frames;
+- the lost rule below finds the last ``LOST_FRAMES`` frames read without a
+  usable lane;
 - every usable lane's data clock 0 of the next frame was written more than
   ``READ_MARGIN`` + 8 valid clocks before the read side will read it, which
   keeps the latency bound after a late lane relocks earlier;
@@ -812,8 +813,23 @@ The deskew counts time in valid clocks. These rules fix the edges:
   these rules at the boundary after its first frame start, and that frame is
   read with the lane substituted if it is not in time.
 - The lag rule applies only when every enabled lane is in time and mapped.
-- The lost rule counts frames already read in which no lane was served, and
-  it resynchronizes at the next boundary. ``LOST_FRAMES`` at 0 acts as 1.
+- The decision of frame R takes every lane as it is at the read time of R. A
+  lane is locked for R when it is locked with a frame count in the valid clock
+  of the read time, and its frame starts are those it wrote in its current
+  lock before that clock. Its accepted core ID is the one it held in the
+  boundary clock of R, the last valid clock before the read time. An ID
+  accepted from the marker of frame F is held from the valid clock in which
+  the lane writes data clock 0 of F, so it maps the lane for R when that write
+  came before the read time of R.
+- A lane is usable for frame R when it is enabled, locked for R and in time
+  for R. Its core ID plays no part in this, so a lane without an accepted ID,
+  or with one that raised ``ID_ALARM``, is usable while it is in time. A frame
+  that is read with no usable lane is lost.
+- The lost rule resynchronizes at the decision of frame R when the last
+  ``LOST_FRAMES`` frames read before R were all lost and were all read since
+  the last synchronization. ``LOST_FRAMES`` at 0 acts as 1. Lanes that are
+  locked and in time but still wait for their IDs therefore keep the read side
+  synchronized, because a resynchronization cannot bring an ID sooner.
 - A locked lane whose newest frame start is not of frame R-1, R or R+1, or
   was written 511 or more valid clocks before the read time, has no lead. It
   is substituted and takes no part in the spread, the late-lane rule or the
