@@ -822,14 +822,16 @@ The deskew counts time in valid clocks. These rules fix the edges:
   the lane writes data clock 0 of F, so it maps the lane for R when that write
   came before the read time of R.
 - A lane is usable for frame R when it is enabled, locked for R and in time
-  for R. Its core ID plays no part in this, so a lane without an accepted ID,
-  or with one that raised ``ID_ALARM``, is usable while it is in time. A frame
-  that is read with no usable lane is lost.
+  for R, and its accepted core ID maps it to a logical lane without an
+  ``ID_ALARM``. A frame that is read with no usable lane is lost, so every
+  logical lane of it is substituted.
 - The lost rule resynchronizes at the decision of frame R when the last
   ``LOST_FRAMES`` frames read before R were all lost and were all read since
-  the last synchronization. ``LOST_FRAMES`` at 0 acts as 1. Lanes that are
-  locked and in time but still wait for their IDs therefore keep the read side
-  synchronized, because a resynchronization cannot bring an ID sooner.
+  the last synchronization. ``LOST_FRAMES`` at 0 acts as 1. A lane that is
+  locked and in time but still waits for its ID is not usable. After a change
+  of modulation or core count, a ``LOST_FRAMES`` below ``ID_PERSIST`` can
+  therefore resynchronize the read side while the IDs are being accepted.
+  Those frames are erased either way.
 - A locked lane whose newest frame start is not of frame R-1, R or R+1, or
   was written 511 or more valid clocks before the read time, has no lead. It
   is substituted and takes no part in the spread, the late-lane rule or the
