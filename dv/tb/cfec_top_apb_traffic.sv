@@ -350,7 +350,7 @@ module cfec_top_apb_traffic
 
     // Frames the sink took before the clock of a snapshot and two clocks
     // earlier, because the specification gives no clock for the increment
-    if (presetn && cfec_top_tb.psel && cfec_top_tb.penable && pready && cfec_top_tb.pwrite &&
+    if (presetn && cfec_top_tb.psel && cfec_top_tb.penable && cfec_top_tb.pready && cfec_top_tb.pwrite &&
         cfec_top_tb.paddr == ADDR_CTRL && (cfec_top_tb.pwdata & (CTRL_SNAPSHOT | CTRL_SNAPSHOT_CLEAR)) != 0) begin
       frames_snapshot = cfec_top_tb.frames_with_tlast - frames_base;
       frames_snapshot_low = frames_earlier[1] - frames_base;
