@@ -50,6 +50,12 @@ module cfec_tracker
   typedef logic [SAMPLE_W-1:0] sample_t;
   typedef logic [THRESHOLDS-1:0][THRESHOLD_W-1:0] threshold_set_t;
 
+  typedef struct packed {
+    logic [2:0] ewma_shift;
+    logic [7:0] fault_enter;
+    logic [7:0] fault_exit;
+  } update_set_t;
+
   // TABLES
   function automatic logic [ERROR_MAX:0][SQUARE_W-1:0] square_table();
     logic [ERROR_MAX:0][SQUARE_W-1:0] table_value;
@@ -73,11 +79,14 @@ module cfec_tracker
   localparam logic [255:0][RECIPROCAL_W-1:0] RECIPROCALS = reciprocal_table();
 
   // INPUT REGISTERS
-  logic                                         in_valid_1;
-  logic                                         strobe_1;
-  logic                                         qam_1;
-  logic [TRIBS-1:0][  VALUES-1:0][SAMPLE_W-1:0] values_1;
-  logic [TRIBS-1:0][FACTOR_W-1:0]               factor_1;
+  logic                                                in_valid_1;
+  logic                                                strobe_1;
+  logic                                                qam_1;
+  logic        [      7:0]                             ber_edge_1;
+  logic        [     15:0]                             fault_level_1;
+  update_set_t                                         update_set_1;
+  logic        [TRIBS-1:0][  VALUES-1:0][SAMPLE_W-1:0] values_1;
+  logic        [TRIBS-1:0][FACTOR_W-1:0]               factor_1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -91,6 +100,13 @@ module cfec_tracker
 
   always_ff @(posedge clk) begin
     qam_1 <= cfg.modulation == MOD_16QAM;
+    ber_edge_1 <= cfg.ber_edge;
+    fault_level_1 <= cfg.fault_level;
+    update_set_1 <= '{
+        ewma_shift: cfg.ewma_shift,
+        fault_enter: cfg.fault_enter,
+        fault_exit: cfg.fault_exit
+    };
     for (int trib = 0; trib < TRIBS; trib++) begin
       int base;
       base = (trib / POLS) * LANES + (trib % POLS) * LANES_PER_POL;
@@ -146,9 +162,11 @@ module cfec_tracker
   end
 
   // SQUARED ERRORS
-  logic [TRIBS-1:0][      VALUES-1:0][SQUARE_W-1:0] squares_2;
-  logic [TRIBS-1:0][      VALUES-1:0]               below_edge_2;
-  logic [TRIBS-1:0][RECIPROCAL_W-1:0]               reciprocal_2;
+  logic        [TRIBS-1:0][      VALUES-1:0][SQUARE_W-1:0] squares_2;
+  logic        [TRIBS-1:0][      VALUES-1:0]               below_edge_2;
+  logic        [TRIBS-1:0][RECIPROCAL_W-1:0]               reciprocal_2;
+  logic        [     15:0]                                 fault_level_2;
+  update_set_t                                             update_set_2;
 
   function automatic logic [ERROR_W-1:0] error_magnitude(input sample_t sample, input logic qam);
     logic signed [SAMPLE_W:0] value;
@@ -178,21 +196,25 @@ module cfec_tracker
         sample = values_1[trib][value];
         amplitude = sample[SAMPLE_W-1] ? AMPLITUDE_W'(-sample) : AMPLITUDE_W'(sample);
         squares_2[trib][value] <= SQUARES[error_magnitude(sample, qam_1)];
-        below_edge_2[trib][value] <= amplitude < cfg.ber_edge;
+        below_edge_2[trib][value] <= amplitude < ber_edge_1;
       end
       reciprocal_2[trib] <= RECIPROCALS[factor_1[trib]];
     end
+    fault_level_2 <= fault_level_1;
+    update_set_2  <= update_set_1;
   end
 
   // QUAD SUMS
-  logic                               in_group_3;
-  logic                               first_3;
-  logic                               closes_open_3;
-  logic                               last_3;
-  logic [TAG_W-1:0]                   tag_3;
-  logic [TRIBS-1:0][      QUAD_W-1:0] quad_3;
-  logic [TRIBS-1:0][             2:0] margin_3;
-  logic [TRIBS-1:0][RECIPROCAL_W-1:0] reciprocal_3;
+  logic                                      in_group_3;
+  logic                                      first_3;
+  logic                                      closes_open_3;
+  logic                                      last_3;
+  logic        [TAG_W-1:0]                   tag_3;
+  logic        [TRIBS-1:0][      QUAD_W-1:0] quad_3;
+  logic        [TRIBS-1:0][             2:0] margin_3;
+  logic        [TRIBS-1:0][RECIPROCAL_W-1:0] reciprocal_3;
+  logic        [     15:0]                   fault_level_3;
+  update_set_t                               update_set_3;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -217,24 +239,30 @@ module cfec_tracker
       margin_3[trib] <= 3'(below_edge_2[trib][0]) + 3'(below_edge_2[trib][1])
           + 3'(below_edge_2[trib][2]) + 3'(below_edge_2[trib][3]);
     end
-    reciprocal_3 <= reciprocal_2;
+    reciprocal_3  <= reciprocal_2;
+    fault_level_3 <= fault_level_2;
+    update_set_3  <= update_set_2;
   end
 
   // GROUP SUMS
-  logic [  TRIBS-1:0][       SUM_W-1:0] sum;
-  logic [  TRIBS-1:0][     COUNT_W-1:0] margin_sum;
-  logic [COUNT_W-1:0]                   value_count;
-  logic [  TRIBS-1:0][RECIPROCAL_W-1:0] open_reciprocal;
-  logic                                 ber_event;
-  logic [  TRIBS-1:0][     COUNT_W-1:0] ber_margin;
-  logic [COUNT_W-1:0]                   ber_count;
-  logic                                 close_now;
-  logic                                 last_4;
-  logic [  TAG_W-1:0]                   last_tag_4;
-  logic                                 sum_closed;
-  logic [  TAG_W-1:0]                   sum_tag;
-  logic [  TRIBS-1:0][       SUM_W-1:0] sum_through;
-  logic [  TRIBS-1:0][     COUNT_W-1:0] margin_through;
+  logic        [  TRIBS-1:0][       SUM_W-1:0] sum;
+  logic        [  TRIBS-1:0][     COUNT_W-1:0] margin_sum;
+  logic        [COUNT_W-1:0]                   value_count;
+  logic        [  TRIBS-1:0][RECIPROCAL_W-1:0] open_reciprocal;
+  logic                                        ber_event;
+  logic        [  TRIBS-1:0][     COUNT_W-1:0] ber_margin;
+  logic        [COUNT_W-1:0]                   ber_count;
+  logic                                        close_now;
+  logic                                        last_4;
+  logic        [  TAG_W-1:0]                   last_tag_4;
+  logic                                        sum_closed;
+  logic        [  TAG_W-1:0]                   sum_tag;
+  logic        [  TRIBS-1:0][       SUM_W-1:0] sum_through;
+  logic        [  TRIBS-1:0][     COUNT_W-1:0] margin_through;
+  logic        [       15:0]                   last_fault_level_4;
+  update_set_t                                 last_update_set_4;
+  logic        [       15:0]                   sum_fault_level;
+  update_set_t                                 sum_update_set;
 
   assign close_now = in_group_3 && ((first_3 && closes_open_3) || last_3);
 
@@ -257,11 +285,21 @@ module cfec_tracker
     end
   end
 
+  always_ff @(posedge clk) begin
+    last_fault_level_4 <= fault_level_3;
+    last_update_set_4  <= update_set_3;
+  end
+
   // A group closed by a strobe has its whole sum in the accumulator in the
   // strobe's own stage-3 clock, and a group closed by its sixteenth clock one
   // clock later. Both are read before the next group overwrites them.
   assign sum_closed = (in_group_3 && first_3 && closes_open_3) || last_4;
   assign sum_tag    = last_4 ? last_tag_4 : tag_3 - 1'b1;
+
+  // The settings of a close are those the closing word entered with, the
+  // strobe of the next group or the sixteenth clock, as for its samples.
+  assign sum_fault_level = last_4 ? last_fault_level_4 : fault_level_3;
+  assign sum_update_set  = last_4 ? last_update_set_4 : update_set_3;
 
   // A strobe closes the open group with the sums before its own sample
   always_ff @(posedge clk) begin
@@ -295,11 +333,12 @@ module cfec_tracker
   assign ber_sample_count = ber_count;
 
   // MEAN TIMES RECIPROCAL
-  logic                                                       close_4;
-  logic [TAG_W-1:0]                                           close_tag_4;
-  logic [TRIBS-1:0]                                           bad_4;
-  logic [TRIBS-1:0][             MEAN_W+RECIPROCAL_SPLIT-1:0] product_low_4;
-  logic [TRIBS-1:0][MEAN_W+RECIPROCAL_W-RECIPROCAL_SPLIT-1:0] product_high_4;
+  logic                                                              close_4;
+  logic        [TAG_W-1:0]                                           close_tag_4;
+  logic        [TRIBS-1:0]                                           bad_4;
+  update_set_t                                                       update_set_4;
+  logic        [TRIBS-1:0][             MEAN_W+RECIPROCAL_SPLIT-1:0] product_low_4;
+  logic        [TRIBS-1:0][MEAN_W+RECIPROCAL_W-RECIPROCAL_SPLIT-1:0] product_high_4;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -312,10 +351,11 @@ module cfec_tracker
   end
 
   always_ff @(posedge clk) begin
+    update_set_4 <= sum_update_set;
     for (int trib = 0; trib < TRIBS; trib++) begin
       logic [MEAN_W-1:0] mean;
       mean = sum[trib][SUM_W-1:SUM_W-MEAN_W];
-      bad_4[trib] <= 16'(mean) > cfg.fault_level;
+      bad_4[trib] <= 16'(mean) > sum_fault_level;
       product_low_4[trib] <= (MEAN_W + RECIPROCAL_SPLIT)'(mean)
           * (MEAN_W + RECIPROCAL_SPLIT)'(open_reciprocal[trib][RECIPROCAL_SPLIT-1:0]);
       product_high_4[trib] <= (MEAN_W + RECIPROCAL_W - RECIPROCAL_SPLIT)'(mean)
@@ -327,10 +367,11 @@ module cfec_tracker
   // SCALED MEAN
   localparam int PRODUCT_W = MEAN_W + RECIPROCAL_W;
 
-  logic                        close_5;
-  logic [TAG_W-1:0]            close_tag_5;
-  logic [CORES-1:0]            bad_core_5;
-  logic [TRIBS-1:0][VAR_W-1:0] scaled_5;
+  logic                               close_5;
+  logic        [TAG_W-1:0]            close_tag_5;
+  logic        [CORES-1:0]            bad_core_5;
+  logic        [TRIBS-1:0][VAR_W-1:0] scaled_5;
+  update_set_t                        update_set_5;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -343,6 +384,7 @@ module cfec_tracker
   end
 
   always_ff @(posedge clk) begin
+    update_set_5 <= update_set_4;
     for (int core = 0; core < CORES; core++) begin
       bad_core_5[core] <= bad_4[POLS*core] || bad_4[POLS*core+1];
     end
@@ -383,9 +425,9 @@ module cfec_tracker
       logic [EWMA_W-1:0] target;
       logic remainder;
       current = ewma_latest[trib];
-      target = EWMA_W'({scaled_5[trib], 8'h00} >> cfg.ewma_shift);
-      remainder = |(current & ~({EWMA_W{1'b1}} << cfg.ewma_shift));
-      ewma_next[trib] = current - (current >> cfg.ewma_shift) - EWMA_W'(remainder) + target;
+      target = EWMA_W'({scaled_5[trib], 8'h00} >> update_set_5.ewma_shift);
+      remainder = |(current & ~({EWMA_W{1'b1}} << update_set_5.ewma_shift));
+      ewma_next[trib] = current - (current >> update_set_5.ewma_shift) - EWMA_W'(remainder) + target;
     end
     for (int core = 0; core < CORES; core++) begin
       logic [RUN_W-1:0] bad_count;
@@ -398,7 +440,7 @@ module cfec_tracker
       entered_next[core] = 1'b0;
       if (!fault_latest[core]) begin
         if (bad_core_5[core]) begin
-          if (bad_count >= cfg.fault_enter) begin
+          if (bad_count >= update_set_5.fault_enter) begin
             fault_next[core]   = 1'b1;
             entered_next[core] = 1'b1;
           end else begin
@@ -406,7 +448,7 @@ module cfec_tracker
           end
         end
       end else if (!bad_core_5[core]) begin
-        if (good_count >= cfg.fault_exit) begin
+        if (good_count >= update_set_5.fault_exit) begin
           fault_next[core] = 1'b0;
         end else begin
           good_run_next[core] = good_count;
