@@ -805,9 +805,7 @@ These checks stay on only when the case's own values of ``BER_EDGE``,
 ``EWMA_SHIFT`` and ``MOD`` are the reset values, because the testbench writes
 the case values again after its ``presetn``. A round whose transfers wait
 across ``presetn`` is treated as cut by it. The case fails when no tracker
-check follows the reset. ``top_qpsk_apb_presetn_tracker_n32`` is a known
-issue, because the design counts the word of the first low clock with the
-reset ``BER_EDGE``.
+check follows the reset.
 
 The case key ``apply_idle_clocks`` holds the input idle for that many clocks
 right after the last valid word of the frame before ``apply_frame``, which is

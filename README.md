@@ -188,7 +188,7 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Input hold at 75 ps | the SDC's minimum input delay is the smallest clock insertion delay at BC measured in a unit layout before this release (75.0 ps in the hold buffer). The combiner's clean layout measured 65.2 ps to its earliest flop, below it. The window's lookup takes its marks through the crossbar, so the SDC adds 70 ps to those ports only, three quarters of their earliest arrival from any start (96.2 ps at BC in `make synth SYN_BUILD=reduced SYN_TOP=cfec_top`, ideal clocks and no wires). |
 | Port budgets between units | every block is laid out with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The store's fill and decode blocks hold no register, and the window's drain and lookup blocks pass a few signals straight through, so those paths cross several blocks. The paths between units are timed only in the whole full-size top before placement. |
 | CI time | the requirements aim at half an hour for the six targets. This release candidate took 51 min 25 s on eight cores with a full-size synthesis, layouts and a gate-level build beside it. No run of this release was made on an idle machine, on eight cores or on two. The best eight-core run took 30 min 21 s on an earlier version, and the last two-core run 1 h 27 min 3 s beside other builds. |
-| Known-issue cases in CI | `top_qpsk_apb_presetn_tracker_n32`, for the `BER_EDGE` row below. Every other case in `dv/tests.list` is expected to pass. |
+| Known-issue cases in CI | `top_qpsk_sync_leave_lost_apply_n32` and `top_qpsk_sync_leave_lost_resync_n32`, for the edges of the synchronized state below. Every other case in `dv/tests.list` is expected to pass. |
 | Excluded cover point | `c_budget_drop` cannot be reached at N = 32, and the full-size cases that reach it are built without coverage. It is excluded in `dv/coverage_waivers.txt` with this reason, and `make coverage` prints it. |
 | Mutants | m23 and m32 to m35 left the table because they did not build (their faults trip the elaboration check of the three-core gearbox) and m31 because its line is gone. m05 and m11 left it because their lines are gone. |
 | Full-size decoder smoke case outside CI | `decoder_smoke_errors_n128` needs a full-size decoder model of its own, so it runs from `make test-full`, where it passes on this release. On four or more cores the five `decoder_*_n128` cases in CI check the same decoder bit for bit. |
@@ -200,6 +200,4 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | ID bound at the unsynchronized timer | the model checks core IDs only at synchronized frame decisions, so the ID bound at boundaries of the unsynchronized timer is checked only by `deskew_n32` and by the absence of `ID_ALARM` in `top_qpsk_gap_apply*_n32`. A stopped core's aligner starts in hunt when it is enabled again, in the design and the model, and six cases check that `ID_ALARM` stays clear when it is (`top_qpsk_core_count_return_n32`, `top_qam16_core_count_return_n32`, `top_qpsk_core_swap_noise_n32`, `top_qpsk_core_swap_id_n32`, `top_qam16_core_swap_skew_n32`, `top_qpsk_presetn_at_load_n32`). |
 | Edges of the synchronized state | the `top_qpsk_sync_*` cases place an apply or `CTRL.RESYNC` in every clock from 4 before to 4 after each edge of the synchronized state, with the model following Synchronized state in the specification. In this tree the read side still leaves the synchronized state later than the clock after the decision clock, holds a pending apply past it, and takes a `CTRL.RESYNC` in the decision clock of the first frame read into the next decision. Twelve of the 28 cases at N = 32 and one of the two at N = 128 fail on this and are listed as known issues until the read side follows the rule. `STATUS.DESKEW_SYNCED` of the model follows the same edges in every case. The model's older calls for an apply or `CTRL.RESYNC`, which the other cases make in the middle of a frame or before the first read, still judge the state by the model's own step, which runs 8 clocks ahead of the design's read side. The model places the decision clock 4 clocks after the frame boundary, which holds without idle clocks, and no case has idle clocks around these edges. With `LOST_FRAMES` at 1 the model also resynchronizes by the lost rule while the lanes are locked before their core IDs are accepted and the read side does not (`RESYNCS` of 1 against 4 in the first 1,300 clocks of `top_qpsk_sync_leave_lost_resync_n32`), and the identical erased frames of that stretch hide the difference from the stream comparison. |
 | Counters across a lone datapath reset | the model does not time the design's drain, so the blocks that `rst_n` cuts short are found from the design's `BLOCKS_DECODED` in the first snapshot after the reset, which must lie at most four blocks below the model's count. The decoder counters are then compared exactly at every snapshot, `FRAMES_OUT` within the two clocks before it, and every counter exactly at the end of the case (`top_qpsk_apb_rst_counters_n32`). |
-| `BER_EDGE` in the first clock of `presetn` | the design counts the sample word of the first low clock of `presetn` in `BER_MARGIN` with the reset value of `BER_EDGE`, while the specification (Resets) lets the reset values govern only the words from the next clock on. `top_qpsk_apb_presetn_tracker_n32` fails on it, and a reference that switches one clock earlier matches the design at all twelve `presetn` placements tried. |
-| `NOISE_VAR` after `presetn` | in three of twelve `presetn` placements tried after an apply of `EWMA_SHIFT`, `NOISE_VAR` read 1 to 3 units away from every candidate of the reference. The cause was not found, and the case in CI is one of the placements that match. |
 | Drawn mixes and resets | mixes 1 to 46 draw no reset. Mixes 47 to 62 draw one `rst_n` and one `presetn` each but no APB traffic, and at most one reset of a mix is timed from a resynchronization. |
