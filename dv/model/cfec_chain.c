@@ -1,6 +1,7 @@
 #include "cfec_chain.h"
 
 #include <limits.h>
+#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -552,6 +553,33 @@ static void push_read(cfec_chain_t *chain, const cfec_read_frame_t *read) {
   chain->reads[chain->read_total++] = *read;
 }
 
+/* Resynchronization trace, with each enabled lane as the decision sees it */
+static void trace_resync(const cfec_chain_t *chain, int cause, long now) {
+  static const char *const names[] = {"reset", "resync", "software", "late", "lost", "lag",
+                                      "reset"};
+  const cfec_read_frame_t *previous = previous_read(chain);
+
+  printf("model: resynchronization %ld (%s) decided for frame %d at valid clock %ld, "
+         "design decision clock %ld, lost run %d\n",
+         chain->resyncs + 1, names[cause], chain->next_frame, now,
+         boundary_clock(chain) + DECISION_AFTER_BOUNDARY, chain->lost_run);
+  for (int p = 0; p < CFEC_CORES; p++) {
+    const cfec_aligner_t *aligner = &chain->aligner[p];
+    int id;
+    int epoch = cfec_aligner_epoch_before(aligner, now, &id);
+    int k = newest_start(aligner, now);
+    int served = 0;
+    if (!lane_enabled(chain, p)) continue;
+    for (int l = 0; previous && l < CFEC_CORES; l++) served |= previous->source[l] == p;
+    printf("model:   lane %d lock epoch %d, accepted ID %d, candidate ID %d run %d, newest start "
+           "of frame %d written at %ld, served in frame %d: %d\n",
+           p, epoch, id, aligner->candidate_id, aligner->candidate_run,
+           k < 0 ? -1 : aligner->frames[k].frame_count, k < 0 ? -1L : aligner->frames[k].data_clock,
+           previous ? previous->frame_count : -1, served);
+  }
+  fflush(stdout);
+}
+
 /* Frame boundary of the read side, before the samples of this clock */
 static void frame_boundary(cfec_chain_t *chain) {
   long now = chain->valid_clock;
@@ -606,6 +634,9 @@ static void frame_boundary(cfec_chain_t *chain) {
   }
 
   if (resync) {
+    if (chain->trace_resyncs) trace_resync(chain, cause, now);
+    chain->last_resync_cause = cause;
+    chain->last_resync_decision = boundary_clock(chain) + DECISION_AFTER_BOUNDARY;
     start_search(chain, cause);
     load_at_boundary(chain);
     return;

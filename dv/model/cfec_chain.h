@@ -102,6 +102,9 @@ typedef struct cfec_chain {
   long skew_overflows;          /* frame decisions in which a lane newly entered overflow */
   int lane_overflow[CFEC_CORES];
   long resyncs;
+  int last_resync_cause;        /* CFEC_EDGE_LEAVE_* of the last resynchronization */
+  long last_resync_decision;    /* its decision clock in the design */
+  int trace_resyncs;            /* print every resynchronization with its lane states */
   long id_alarms;
   long applies;
   long lock_losses;             /* enabled lanes that left lock */

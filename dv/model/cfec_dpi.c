@@ -198,6 +198,8 @@ int cfec_dpi_identify(const svBitVecVal *data) {
 /* Input held idle, as at the end of a run before the counters are read */
 void cfec_dpi_hold(int on) { dpi_hold = on; }
 
+void cfec_dpi_trace_resyncs(int on) { dpi_chain.trace_resyncs = on; }
+
 void cfec_dpi_resync(void) {
   log_input(INPUT_RESYNC, 0, 0, NULL);
   cfec_chain_resync(&dpi_chain);
@@ -364,10 +366,13 @@ long long cfec_dpi_next_boundary(void) {
   return dpi_chain.read_state == CFEC_READ_SYNCED ? dpi_chain.read_time : -1;
 }
 
-/* Read-side events: 0 resyncs, 1 skew overflows, 2 substituted lanes, 3 frames read */
+/* Read-side events: 0 resyncs, 1 skew overflows, 2 substituted lanes, 3 frames read, 4 edge cause
+   and 5 decision clock of the last resync */
 long long cfec_dpi_event(int which) {
   switch (which) {
     case 0: return dpi_chain.resyncs;
+    case 4: return dpi_chain.last_resync_cause;
+    case 5: return dpi_chain.last_resync_decision;
     case 1: return dpi_chain.skew_overflows;
     case 2: return dpi_chain.substituted_lanes;
     case 3: return dpi_chain.read_total;

@@ -83,6 +83,7 @@ static int run_case(const char *path, long clocks, int trace) {
   if (clocks <= 0) clocks = spec.clocks;
   if (cfec_channel_init(&channel, &spec)) return 1;
   if (cfec_chain_init(&chain, spec.n, &spec.config)) return 1;
+  chain.trace_resyncs = trace;
 
   for (long clock = 0; clock < clocks; clock++) {
     int rst_n = clock >= 4;

@@ -33,6 +33,7 @@ package cfec_tb_pkg;
   import "DPI-C" function void cfec_dpi_interface_reset(input int lead);
   import "DPI-C" function int cfec_dpi_interface_reset_due();
   import "DPI-C" function void cfec_dpi_hold(input int on);
+  import "DPI-C" function void cfec_dpi_trace_resyncs(input int on);
   import "DPI-C" function int cfec_dpi_restart_frames();
   import "DPI-C" function longint cfec_dpi_valid_clock();
   import "DPI-C" function longint cfec_dpi_next_boundary();

@@ -195,6 +195,9 @@ module cfec_top_tb;
       if (cfec_dpi_event(0) != resyncs_seen) begin
         resyncs_seen <= cfec_dpi_event(0);
         resync_clock <= clock_count;
+        resync_decisions.push_back(cfec_dpi_event(5));
+        $display("%t model resynchronization %0d (%s) with decision clock %0d", $time,
+                 cfec_dpi_event(0), resync_cause_name(int'(cfec_dpi_event(4))), cfec_dpi_event(5));
         if (reset_anchor[0] != ANCHOR_CLOCK || reset_anchor[1] != ANCHOR_CLOCK) begin
           $display("%t resynchronization decided in the model at clock %0d, in the design at %0d",
                    $time, clock_count, clock_count + FRONT_DEPTH + DECISION_CLOCKS);
@@ -494,6 +497,50 @@ module cfec_top_tb;
     end
     $display("%t apply of CFG_MODE %h before frame %0d", $time, mode, frame);
     done++;
+  endtask
+
+  // RESYNCHRONIZATION COUNT
+  // RESYNCS is compared after every resynchronization of the model, so that a
+  // case fails at the first one the design counts differently. The snapshot
+  // is placed clear of every decision clock, because the count may step in the
+  // decision clock or the one after. Resets and other APB traffic turn it off.
+  localparam longint RESYNC_CHECK_AFTER = 8;
+  localparam longint RESYNC_CHECK_GUARD = 3;
+  longint resync_decisions[$];
+  int     resyncs_checked;
+  bit     resync_check_on;
+
+  function automatic string resync_cause_name(int cause);
+    case (cause)
+      2: return "software";
+      3: return "late";
+      4: return "lost";
+      5: return "lag";
+      default: return $sformatf("cause %0d", cause);
+    endcase
+  endfunction
+
+  task automatic check_resyncs_when_due();
+    longint taken;
+    int expected;
+    logic [31:0] low;
+    if (!resync_check_on || resyncs_checked >= resync_decisions.size()) return;
+    if (clock_count < resync_decisions[resyncs_checked] + RESYNC_CHECK_AFTER) return;
+    taken = clock_count + 3;
+    expected = 0;
+    foreach (resync_decisions[k]) begin
+      if (resync_decisions[k] >= taken - RESYNC_CHECK_GUARD && resync_decisions[k] <= taken + 1)
+        return;
+      if (resync_decisions[k] < taken) expected++;
+    end
+    apb_write(ADDR_CTRL, CTRL_SNAPSHOT);
+    apb_read(ADDR_RESYNCS, low);
+    resyncs_checked = expected;
+    if (low != 32'(expected)) begin
+      fail($sformatf("RESYNCS is %0d in the snapshot of clock %0d, the model has %0d (decision clocks %p)",
+                     low, taken, expected, resync_decisions));
+      resync_check_on = 1'b0;
+    end
   endtask
 
   // SOFTWARE RESYNCHRONIZATION
@@ -1122,6 +1169,7 @@ module cfec_top_tb;
     resynced          = 1'b0;
     resync_clock      = -1;
     resyncs_seen      = 0;
+    resyncs_checked   = 0;
     model_apply_clock = -1;
     gap_apply_state   = 0;
     timed_reset_done  = 1'b0;
@@ -1166,6 +1214,11 @@ module cfec_top_tb;
     reset_offset[0] = cfec_dpi_case("datapath_reset_offset");
     reset_offset[1] = cfec_dpi_case("interface_reset_offset");
     reset_reference = '{-1, -1};
+    resync_check_on = datapath_reset_clock == -1 && interface_reset_clock == -1 &&
+        reset_after_resync == -1000 && presetn_after_frame < 0 && edge_cause != EDGE_ENTER_RESET &&
+        reset_anchor[0] == ANCHOR_CLOCK && reset_anchor[1] == ANCHOR_CLOCK &&
+        !$test$plusargs("apb_from") && !$test$plusargs("both_resets");
+    if ($test$plusargs("trace_resyncs")) cfec_dpi_trace_resyncs(1);
     late_applies = cfec_dpi_case("late_applies") == 1;
     frame_clocks = OH_CLOCKS +
         ($countones(cfec_dpi_case("cfg_mode") & 'hF0) == 3 ? DATA_CLOCKS_3 : DATA_CLOCKS_4);
@@ -1201,6 +1254,7 @@ module cfec_top_tb;
         resync_when_due(resynced);
         gap_apply_when_due();
         edge_when_due();
+        check_resyncs_when_due();
         @(posedge clk);
       end
     end
