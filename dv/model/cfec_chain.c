@@ -226,6 +226,21 @@ static void mark_unlocked(cfec_aligner_t *aligner, int epoch, long clock) {
   }
 }
 
+/* Core ID that a lane holds in the boundary clock before a read time. An ID
+   accepted from the marker of a frame is held from the valid clock in which
+   the lane writes data clock 0 of that frame, not from the marker itself. */
+static int held_id(const cfec_aligner_t *aligner, long now) {
+  int epoch = read_epoch(aligner, now);
+  if (epoch < 0) return -1;
+  for (int k = aligner->frame_total - 1; k >= 0; k--) {
+    const cfec_aligned_frame_t *frame = &aligner->frames[k];
+    if (frame->lock_epoch > epoch) continue;
+    if (frame->lock_epoch < epoch) return -1;
+    if (frame->data_clock >= 0 && frame->data_clock < now) return frame->core_id;
+  }
+  return -1;
+}
+
 /* Logical lane mapping of the lanes that are locked at a decision. A
    duplicate or an ID outside the enabled cores maps nothing. */
 static void map_lanes(cfec_chain_t *chain, long now, int mapped[CFEC_CORES]) {
@@ -235,11 +250,8 @@ static void map_lanes(cfec_chain_t *chain, long now, int mapped[CFEC_CORES]) {
 
   for (int l = 0; l < CFEC_CORES; l++) mapped[l] = -1;
   for (int p = 0; p < CFEC_CORES; p++) {
-    int id;
-    if (!lane_enabled(chain, p) || cfec_aligner_epoch_before(&chain->aligner[p], now, &id) < 0 ||
-        id < 0) {
-      continue;
-    }
+    int id = held_id(&chain->aligner[p], now);
+    if (!lane_enabled(chain, p) || id < 0) continue;
     if (id >= cores) {
       alarm = 1;
       continue;
@@ -520,6 +532,16 @@ static int decide_sources(cfec_chain_t *chain, cfec_read_frame_t *read, int reco
     if (lead < *lowest_lead) *lowest_lead = lead;
     served++;
   }
+
+  /* Usable lanes for the lost rule, whatever their IDs */
+  read->usable = 0;
+  for (int p = 0; p < CFEC_CORES; p++) {
+    if (!lane_enabled(chain, p)) continue;
+    int k = find_record(&chain->aligner[p], read->frame_count, read->read_time);
+    if (k < 0) continue;
+    long lead = read->read_time - chain->aligner[p].frames[k].data_clock;
+    read->usable += lead >= 1 && lead <= margin + limit;
+  }
   return served;
 }
 
@@ -568,14 +590,15 @@ static void trace_resync(const cfec_chain_t *chain, int cause, long now) {
     int id;
     int epoch = cfec_aligner_epoch_before(aligner, now, &id);
     int k = newest_start(aligner, now);
+    id = held_id(aligner, now);
     int served = 0;
     if (!lane_enabled(chain, p)) continue;
     for (int l = 0; previous && l < CFEC_CORES; l++) served |= previous->source[l] == p;
     printf("model:   lane %d lock epoch %d, accepted ID %d, candidate ID %d run %d, newest start "
-           "of frame %d written at %ld, served in frame %d: %d\n",
+           "of frame %d written at %ld, served in frame %d: %d, usable lanes there %d\n",
            p, epoch, id, aligner->candidate_id, aligner->candidate_run,
            k < 0 ? -1 : aligner->frames[k].frame_count, k < 0 ? -1L : aligner->frames[k].data_clock,
-           previous ? previous->frame_count : -1, served);
+           previous ? previous->frame_count : -1, served, previous ? previous->usable : -1);
   }
   fflush(stdout);
 }
@@ -599,9 +622,7 @@ static void frame_boundary(cfec_chain_t *chain) {
 
   /* Rules over the frame just read */
   if (previous && previous->epoch == chain->epoch) {
-    int served = 0;
-    for (int l = 0; l < CFEC_CORES; l++) served += previous->source[l] >= 0;
-    chain->lost_run = served ? 0 : chain->lost_run + 1;
+    chain->lost_run = previous->usable ? 0 : chain->lost_run + 1;
     if (late_lane_rule(chain, chain->next_frame, now) && !resync) {
       resync = 1;
       cause = CFEC_EDGE_LEAVE_LATE;
