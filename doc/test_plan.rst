@@ -805,6 +805,14 @@ setup phase. A frame later it compares ``ACTIVE_QUANT`` with the model's active
 set. The stream is compared bit for bit as in every case, and ``RESYNCS`` and
 ``IRQ_RAW`` at the end of the run, except in the cases that lower ``rst_n``.
 
+Every top-level case without a reset or other APB traffic also compares
+``RESYNCS`` after each resynchronization of the model. The testbench takes a
+snapshot at least 8 clocks after the decision clock and clear of every other
+decision clock by 3 clocks, because the count may step in the decision clock or
+the one after, and a case fails at the first resynchronization that the two
+count differently. ``+trace_resyncs`` prints the lane states that the model
+used for each of its resynchronizations.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 60
@@ -827,8 +835,9 @@ set. The stream is compared bit for bit as in every case, and ``RESYNCS`` and
      - ``top_qpsk_sync_leave_late_apply_m4_n32`` to ``_p4_n32``,
        ``top_qpsk_sync_leave_late_resync_m4_n32`` to ``_p4_n32``
    * - leaving by the lost rule, with every port sending random samples for
-       700 clocks in every 2,100 and ``UNLOCK_CNT`` and ``LOST_FRAMES`` at 1, nine times (the
-       first before any core ID is accepted)
+       700 clocks in every 2,100 and ``UNLOCK_CNT`` and ``LOST_FRAMES`` at 1, nine times.
+       Between the outages the lanes relock and are in time before their core
+       IDs are accepted, which must not resynchronize
      - ``top_qpsk_sync_leave_lost_apply_n32``,
        ``top_qpsk_sync_leave_lost_resync_n32``
 

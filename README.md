@@ -199,6 +199,6 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Proof times on a small machine | `make formal` runs at most as many tasks as there are cores, each with a limit of 600 s, and a task that reaches it fails. At a load average of about 30 the store tasks took up to 549 s, so a busy two-core machine can still reach the limit. |
 | ID bound at the unsynchronized timer | the model checks core IDs only at synchronized frame decisions, so the ID bound at boundaries of the unsynchronized timer is checked only by `deskew_n32` and by the absence of `ID_ALARM` in `top_qpsk_gap_apply*_n32`. A stopped core's aligner starts in hunt when it is enabled again, in the design and the model, and six cases check that `ID_ALARM` stays clear when it is (`top_qpsk_core_count_return_n32`, `top_qam16_core_count_return_n32`, `top_qpsk_core_swap_noise_n32`, `top_qpsk_core_swap_id_n32`, `top_qam16_core_swap_skew_n32`, `top_qpsk_presetn_at_load_n32`). |
 | Stopped port with many idle clocks | a stopped port's lock is held over the idle clocks between an apply's boundary and the frame's read time. Only the deskew unit case stops a core with 8 or more idle clocks there, and no top-level case does. |
-| Edges of the synchronized state | the `top_qpsk_sync_*` cases place an apply or `CTRL.RESYNC` in every clock from 4 before to 4 after each edge of the synchronized state, with the model following Synchronized state in the specification. In this tree the read side still leaves the synchronized state later than the clock after the decision clock, holds a pending apply past it, and takes a `CTRL.RESYNC` in the decision clock of the first frame read into the next decision. Twelve of the 28 cases at N = 32 and one of the two at N = 128 fail on this and are listed as known issues until the read side follows the rule. `STATUS.DESKEW_SYNCED` of the model follows the same edges in every case. The model's older calls for an apply or `CTRL.RESYNC`, which the other cases make in the middle of a frame or before the first read, still judge the state by the model's own step, which runs 8 clocks ahead of the design's read side. The model places the decision clock 4 clocks after the frame boundary, which holds without idle clocks, and no case has idle clocks around these edges. With `LOST_FRAMES` at 1 the model also resynchronizes by the lost rule while the lanes are locked before their core IDs are accepted and the read side does not (`RESYNCS` of 1 against 4 in the first 1,300 clocks of `top_qpsk_sync_leave_lost_resync_n32`), and the identical erased frames of that stretch hide the difference from the stream comparison. |
+| Edges of the synchronized state | the `top_qpsk_sync_*` cases place an apply or `CTRL.RESYNC` in every clock from 4 before to 4 after each edge of the synchronized state, with the model following Synchronized state in the specification. In this tree the read side still leaves the synchronized state later than the clock after the decision clock, holds a pending apply past it, and takes a `CTRL.RESYNC` in the decision clock of the first frame read into the next decision. Twelve of the 28 cases at N = 32 and one of the two at N = 128 fail on this and are listed as known issues until the read side follows the rule. `STATUS.DESKEW_SYNCED` of the model follows the same edges in every case. The model's older calls for an apply or `CTRL.RESYNC`, which the other cases make in the middle of a frame or before the first read, still judge the state by the model's own step, which runs 8 clocks ahead of the design's read side. The model places the decision clock 4 clocks after the frame boundary, which holds without idle clocks, and no case has idle clocks around these edges. With `LOST_FRAMES` at 1 the read side still resynchronizes by the lost rule while the lanes are locked and in time but wait for their core IDs, which the lost rule of the specification does not allow, so both lost-rule cases fail at the first `RESYNCS` comparison after a resynchronization. |
 | Counters across a lone datapath reset | a block whose drain `rst_n` cuts short is never counted, by the rule of the specification. No top-level case compares the counters across a lone `rst_n`. |
 | Drawn mixes and resets | mixes 1 to 46 draw no reset. Mixes 47 to 62 draw one `rst_n` and one `presetn` each but no APB traffic, and at most one reset of a mix is timed from a resynchronization. |
