@@ -107,9 +107,9 @@ static int run_case(const char *path, long clocks, int trace) {
   if (trace) {
     for (int k = 0; k < chain.read_total; k++) {
       const cfec_read_frame_t *read = &chain.reads[k];
-      printf("  read %d: frame %d at %ld, lanes %d %d %d %d%s\n", k, read->frame_count,
+      printf("  read %d: frame %d at %ld, lanes %d %d %d %d, %d usable%s\n", k, read->frame_count,
              read->read_time, read->source[0], read->source[1], read->source[2], read->source[3],
-             read->discontinuity ? ", discontinuity" : "");
+             read->usable, read->discontinuity ? ", discontinuity" : "");
     }
   }
   for (int p = 0; p < CFEC_CORES; p++) {
