@@ -149,6 +149,7 @@ static void draw_mix(cfec_case_t *spec, int mix) {
     spec->stall_block = draw(&random, 0, CFEC_BLOCKS_PER_FRAME - 1);
   }
   spec->expect_flagged = 1;
+  spec->expect_resyncs = 2;
   spec->clocks = 8000;
 
   printf("mix %d: %s, %d cores, port_core %d %d %d %d, skew %d %d %d %d, frames %d to %d in %s "
