@@ -622,7 +622,9 @@ static void frame_boundary(cfec_chain_t *chain) {
 
   /* Rules over the frame just read */
   if (previous && previous->epoch == chain->epoch) {
-    chain->lost_run = previous->usable ? 0 : chain->lost_run + 1;
+    int served = 0;
+    for (int l = 0; l < CFEC_CORES; l++) served += previous->source[l] >= 0;
+    chain->lost_run = served ? 0 : chain->lost_run + 1;
     if (late_lane_rule(chain, chain->next_frame, now) && !resync) {
       resync = 1;
       cause = CFEC_EDGE_LEAVE_LATE;

@@ -27,7 +27,7 @@ typedef struct cfec_read_frame {
   int record[CFEC_CORES];    /* aligner frame record of the served lane */
   long start[CFEC_CORES];    /* symbol of the served frame in its lane's stream */
   int lane_modulation[CFEC_CORES];
-  int usable;                /* enabled lanes locked and in time, IDs aside */
+  int usable;                /* enabled lanes locked and in time, IDs aside, for the trace */
 } cfec_read_frame_t;
 
 /* Clocks from the sample ports to the deskew read side (Configuration and
