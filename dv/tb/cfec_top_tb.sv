@@ -834,6 +834,10 @@ module cfec_top_tb;
   longint counter_value      [string];
   longint frames_at_snapshot;
   bit     counters_read;
+  // The drain input that finishes the model's frames can add read-side events
+  // that the design never sees, so these are taken with the counters
+  longint model_resyncs;
+  longint model_overflows;
 
   task automatic read_counters();
     longint value;
@@ -860,6 +864,8 @@ module cfec_top_tb;
     read_counter(ADDR_OUT_DROPPED_BEATS, value);
     counter_value["OUT_DROPPED_BEATS"] = value;
     counters_read = 1'b1;
+    model_resyncs = cfec_dpi_event(0);
+    model_overflows = cfec_dpi_event(1);
   endtask
 
   function automatic void compare_counter(string name, longint expected);
@@ -884,8 +890,8 @@ module cfec_top_tb;
     compare_counter("FRAMES_OUT", frames_at_snapshot);
 
     // Read side
-    compare_counter("RESYNCS", cfec_dpi_event(0));
-    compare_counter("SKEW_OVERFLOWS", cfec_dpi_event(1));
+    compare_counter("RESYNCS", model_resyncs);
+    compare_counter("SKEW_OVERFLOWS", model_overflows);
 
     // Output stage, as the sink saw it
     compare_counter("OUT_TRUNCATIONS",
