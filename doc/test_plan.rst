@@ -853,7 +853,9 @@ snapshot at least 8 clocks after the decision clock and clear of every other
 decision clock by 3 clocks, because the count may step in the decision clock or
 the one after, and a case fails at the first resynchronization that the two
 count differently. ``+trace_resyncs`` prints the lane states that the model
-used for each of its resynchronizations.
+used for each of its resynchronizations. The counters at the end of a run are
+compared with the model as it stood when they were read, because the input that
+finishes the model's last frames can make it resynchronize again.
 
 .. list-table::
    :header-rows: 1
@@ -879,7 +881,7 @@ used for each of its resynchronizations.
    * - leaving by the lost rule, with every port sending random samples for
        700 clocks in every 2,100 and ``UNLOCK_CNT`` and ``LOST_FRAMES`` at 1, nine times.
        Between the outages the lanes relock and are in time before their core
-       IDs are accepted, which must not resynchronize
+       IDs are accepted, and those frames count as lost
      - ``top_qpsk_sync_leave_lost_apply_n32``,
        ``top_qpsk_sync_leave_lost_resync_n32``
 
