@@ -1,6 +1,7 @@
 #include "cfec_chain.h"
 
 #include <limits.h>
+#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -249,6 +250,21 @@ static void mark_unlocked(cfec_aligner_t *aligner, int epoch, long clock) {
   }
 }
 
+/* Core ID that a lane holds in the boundary clock before a read time. An ID
+   accepted from the marker of a frame is held from the valid clock in which
+   the lane writes data clock 0 of that frame, not from the marker itself. */
+static int held_id(const cfec_aligner_t *aligner, long now) {
+  int epoch = read_epoch(aligner, now);
+  if (epoch < 0) return -1;
+  for (int k = aligner->frame_total - 1; k >= 0; k--) {
+    const cfec_aligned_frame_t *frame = &aligner->frames[k];
+    if (frame->lock_epoch > epoch) continue;
+    if (frame->lock_epoch < epoch) return -1;
+    if (frame->data_clock >= 0 && frame->data_clock < now) return frame->core_id;
+  }
+  return -1;
+}
+
 /* Logical lane mapping of the lanes that are locked at a decision. A
    duplicate or an ID outside the enabled cores maps nothing. */
 static void map_lanes(cfec_chain_t *chain, long now, int mapped[CFEC_CORES]) {
@@ -258,11 +274,8 @@ static void map_lanes(cfec_chain_t *chain, long now, int mapped[CFEC_CORES]) {
 
   for (int l = 0; l < CFEC_CORES; l++) mapped[l] = -1;
   for (int p = 0; p < CFEC_CORES; p++) {
-    int id;
-    if (!lane_enabled(chain, p) || cfec_aligner_epoch_before(&chain->aligner[p], now, &id) < 0 ||
-        id < 0) {
-      continue;
-    }
+    int id = held_id(&chain->aligner[p], now);
+    if (!lane_enabled(chain, p) || id < 0) continue;
     if (id >= cores) {
       alarm = 1;
       continue;
@@ -543,6 +556,16 @@ static int decide_sources(cfec_chain_t *chain, cfec_read_frame_t *read, int reco
     if (lead < *lowest_lead) *lowest_lead = lead;
     served++;
   }
+
+  /* Usable lanes for the lost rule, whatever their IDs */
+  read->usable = 0;
+  for (int p = 0; p < CFEC_CORES; p++) {
+    if (!lane_enabled(chain, p)) continue;
+    int k = find_record(&chain->aligner[p], read->frame_count, read->read_time);
+    if (k < 0) continue;
+    long lead = read->read_time - chain->aligner[p].frames[k].data_clock;
+    read->usable += lead >= 1 && lead <= margin + limit;
+  }
   return served;
 }
 
@@ -574,6 +597,34 @@ static void push_read(cfec_chain_t *chain, const cfec_read_frame_t *read) {
     chain->reads = realloc(chain->reads, sizeof(cfec_read_frame_t) * (size_t)chain->read_capacity);
   }
   chain->reads[chain->read_total++] = *read;
+}
+
+/* Resynchronization trace, with each enabled lane as the decision sees it */
+static void trace_resync(const cfec_chain_t *chain, int cause, long now) {
+  static const char *const names[] = {"reset", "resync", "software", "late", "lost", "lag",
+                                      "reset"};
+  const cfec_read_frame_t *previous = previous_read(chain);
+
+  printf("model: resynchronization %ld (%s) decided for frame %d at valid clock %ld, "
+         "design decision clock %ld, lost run %d\n",
+         chain->resyncs + 1, names[cause], chain->next_frame, now,
+         boundary_clock(chain) + DECISION_AFTER_BOUNDARY, chain->lost_run);
+  for (int p = 0; p < CFEC_CORES; p++) {
+    const cfec_aligner_t *aligner = &chain->aligner[p];
+    int id;
+    int epoch = cfec_aligner_epoch_before(aligner, now, &id);
+    int k = newest_start(aligner, now);
+    id = held_id(aligner, now);
+    int served = 0;
+    if (!lane_enabled(chain, p)) continue;
+    for (int l = 0; previous && l < CFEC_CORES; l++) served |= previous->source[l] == p;
+    printf("model:   lane %d lock epoch %d, accepted ID %d, candidate ID %d run %d, newest start "
+           "of frame %d written at %ld, served in frame %d: %d, usable lanes there %d\n",
+           p, epoch, id, aligner->candidate_id, aligner->candidate_run,
+           k < 0 ? -1 : aligner->frames[k].frame_count, k < 0 ? -1L : aligner->frames[k].data_clock,
+           previous ? previous->frame_count : -1, served, previous ? previous->usable : -1);
+  }
+  fflush(stdout);
 }
 
 /* Frame boundary of the read side, before the samples of this clock */
@@ -630,6 +681,9 @@ static void frame_boundary(cfec_chain_t *chain) {
   }
 
   if (resync) {
+    if (chain->trace_resyncs) trace_resync(chain, cause, now);
+    chain->last_resync_cause = cause;
+    chain->last_resync_decision = boundary_clock(chain) + DECISION_AFTER_BOUNDARY;
     start_search(chain, cause);
     load_at_boundary(chain);
     return;

@@ -27,6 +27,7 @@ typedef struct cfec_read_frame {
   int record[CFEC_CORES];    /* aligner frame record of the served lane */
   long start[CFEC_CORES];    /* symbol of the served frame in its lane's stream */
   int lane_modulation[CFEC_CORES];
+  int usable;                /* enabled lanes locked and in time, IDs aside, for the trace */
 } cfec_read_frame_t;
 
 /* Clocks from the sample ports to the deskew read side (Configuration and
@@ -102,6 +103,9 @@ typedef struct cfec_chain {
   long skew_overflows;          /* frame decisions in which a lane newly entered overflow */
   int lane_overflow[CFEC_CORES];
   long resyncs;
+  int last_resync_cause;        /* CFEC_EDGE_LEAVE_* of the last resynchronization */
+  long last_resync_decision;    /* its decision clock in the design */
+  int trace_resyncs;            /* print every resynchronization with its lane states */
   long id_alarms;
   long applies;
   long lock_losses;             /* enabled lanes that left lock */

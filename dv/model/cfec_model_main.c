@@ -83,6 +83,7 @@ static int run_case(const char *path, long clocks, int trace) {
   if (clocks <= 0) clocks = spec.clocks;
   if (cfec_channel_init(&channel, &spec)) return 1;
   if (cfec_chain_init(&chain, spec.n, &spec.config)) return 1;
+  chain.trace_resyncs = trace;
 
   for (long clock = 0; clock < clocks; clock++) {
     int rst_n = clock >= 4;
@@ -106,9 +107,9 @@ static int run_case(const char *path, long clocks, int trace) {
   if (trace) {
     for (int k = 0; k < chain.read_total; k++) {
       const cfec_read_frame_t *read = &chain.reads[k];
-      printf("  read %d: frame %d at %ld, lanes %d %d %d %d%s\n", k, read->frame_count,
+      printf("  read %d: frame %d at %ld, lanes %d %d %d %d, %d usable%s\n", k, read->frame_count,
              read->read_time, read->source[0], read->source[1], read->source[2], read->source[3],
-             read->discontinuity ? ", discontinuity" : "");
+             read->usable, read->discontinuity ? ", discontinuity" : "");
     }
   }
   for (int p = 0; p < CFEC_CORES; p++) {
