@@ -7,7 +7,7 @@ reported faults they could show. A second reading of the plan added the cases
 from R10 on. R17 to R21 come from one reviewer who had no part in the closure
 changes (the registered zero test, the two-stage budget and the window flush)
 and read them against the requirements, the plan and the specification. R22 to
-R30 are rules that the specification had left open, found by failing cases and
+R32 are rules that the specification had left open, found by failing cases and
 by reading, and decided as a user of the block would expect. Each row gives the failing case, its severity, the fix in the
 plan or the specification, and the test or run that covers it. The last column
 gives the result of the latest run of ``make lint elab test`` on the design,
@@ -434,7 +434,41 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        N = 32 (entering after ``rst_n`` and after a resynchronization,
        leaving by software, by the late-lane rule and by the lost rule) and
        two edges at N = 128; the deskew checker's assertions on the edges
-     - passes, but for the two lost-rule cases (known issues)
+     - passes
+   * - R31
+     - The tracker took ``BER_EDGE``, ``FAULT_LEVEL``, ``EWMA_SHIFT``,
+       ``FAULT_ENTER`` and ``FAULT_EXIT`` from the active set one to six clocks
+       after a word entered. A word that entered in the first low clock of
+       ``presetn``, or just before an apply's load, was counted in
+       ``BER_MARGIN`` with the new edge, and a group that closed just before
+       ``presetn`` was averaged with the reset ``EWMA_SHIFT``.
+     - minor
+     - The five settings are registered with the word as it enters and travel
+       down the tracker's pipeline with it. A group closes with the settings
+       of the word that closes it.
+     - ``top_qpsk_apb_presetn_tracker_n32`` (APB traffic across a lone
+       ``presetn`` after an apply of ``BER_EDGE`` and ``EWMA_SHIFT``, with the
+       tracker registers against the traffic module's reference);
+       ``combiner_n32`` and ``combiner_n128``
+     - passes
+   * - R32
+     - The specification did not say in which clock a lane's lock, frame
+       starts and accepted core ID are taken for a frame's decision, and it
+       named the lost rule's lanes both usable and served. With
+       ``LOST_FRAMES`` at 1 the model and the design also differed on
+       ``RESYNCS``, which turned out to be the model's count after the input
+       that finishes its last frames.
+     - minor
+     - The clocks are stated, and a lane is usable when it is enabled, locked
+       and in time and maps a logical lane by its accepted ID without an
+       alarm. A frame with no usable lane is lost. The design already counted
+       this way, and the model follows it. The testbench compares the counters
+       with the model as it stood when they were read.
+     - ``top_qpsk_sync_leave_lost_apply_n32`` and
+       ``top_qpsk_sync_leave_lost_resync_n32``, and the check of ``RESYNCS``
+       after every resynchronization of the model in every case without a
+       reset or other APB traffic
+     - passes
 
 Transmit encoder and framer
 ---------------------------

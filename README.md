@@ -22,9 +22,11 @@ on APB4.
  APB4 ◄──► registers, counters, irq    deframer ──► output FIFO ──► m_axis
 ```
 
-This is the candidate for version 1.0. Every block of the reduced build is laid
-out clean. The release waits for the checks of resets inside drawn mixes and of
-the edges of the synchronized state, which are not yet in this tree.
+This is version 1.0, the first release, which the `ID` register reports as
+0xCFEC_0100. Every feature of the release is built, every target is met at full
+size, every block of the reduced build is laid out clean, and no data
+corruption or hang is known. What is not met or not checked is listed under
+Known issues.
 
 Everything seen at the ports and registers is defined in the interface
 specification. The design review, the test plan, Formal proofs and the
@@ -89,9 +91,9 @@ notes.
 |---|---|---|
 | Ports: 128 complex samples of 8-bit I and Q per core, an enhancement factor per tributary and block, a 1,024-bit AXI4-Stream with `tlast` per frame and `tuser` flags, 32-bit APB4 | built as in Top-level ports of the interface specification | `make test` (every top-level case) |
 | LLR combiner, QPSK and 16QAM max-log demapping, 3-bit soft bits, erasures | built, unit tested, top level in both modulations. Soft bits leave 2 clocks after the sample ports, with no sample delay line. The samples and settings are captured on the free-running clock, and only the output register sits behind the core's clock gate. | `make test` (`combiner_n32`, `combiner_n128`, `combiner_numpy`, `top_qam16_noisy_n128`) |
-| Channel-quality tracker, EWMA, enhancement-factor correction, core fault with hysteresis, pre-FEC BER estimate | built, unit tested. The factor strobed with a group sets the thresholds of the next group, and a fault in a group that a held set skipped is still erased. | `make test` (`combiner_n32`, `combiner_n128`, `top_qpsk_factor_swing_n32`, `top_qpsk_fault_short_group_n32`) |
+| Channel-quality tracker, EWMA, enhancement-factor correction, core fault with hysteresis, pre-FEC BER estimate | built, unit tested. The factor strobed with a group sets the thresholds of the next group, and a fault in a group that a held set skipped is still erased. `BER_EDGE`, `EWMA_SHIFT` and the fault settings travel down the pipeline with the word they govern, so an apply or `presetn` changes them exactly at its load clock. | `make test` (`combiner_n32`, `combiner_n128`, `top_qpsk_factor_swing_n32`, `top_qpsk_fault_short_group_n32`, `top_qpsk_apb_presetn_tracker_n32`) |
 | Frame aligner, lock and unlock hysteresis, core ID and frame count, one overhead clock in 97 (1.0%) | built, unit tested. Core IDs come only from markers whose alignment word matched and whose ID field checks, so they are found with the default settings at the 16QAM threshold. | `make test` (`aligner_n32`, `aligner_n128`, `aligner_apply_n32`, `top_qam16_core_id_n32`, `model_core_id_qam16_n128`) |
-| Deskew of 2,048 DP symbols (32 clocks in QPSK, 64 in 16QAM), remap, substitution, resynchronization rules | built, unit tested, top level with swap, slip and maximum skew. Every resynchronization is reported to the decoder, which flushes the window. | `make test` (`deskew_n32`, `deskew_n128`, `top_qpsk_skew_limit_n128`, `top_qpsk_swap_slip_n128`) |
+| Deskew of 2,048 DP symbols (32 clocks in QPSK, 64 in 16QAM), remap, substitution, resynchronization rules | built, unit tested, top level with swap, slip and maximum skew. Every resynchronization is reported to the decoder, which flushes the window. Both edges of the synchronized state are fixed in clocks, and an apply or `CTRL.RESYNC` is checked in every clock from 4 before to 4 after each of them. | `make test` (`deskew_n32`, `deskew_n128`, `top_qpsk_skew_limit_n128`, `top_qpsk_swap_slip_n128`, `top_qpsk_sync_*`, `top_qpsk_stop_idle_n32`, `top_qpsk_stop_idle_n128`) |
 | Cross-core interleaver, four and three cores | built, unit tested, top level with three cores | `make test` (`interleaver_n32`, `interleaver_n128`, `top_qpsk_three_core_n32`, `top_qam16_three_core_n32`) |
 | Window memory, 8 slots of 3 bits a position (393,216 bits at N = 128) | built, unit tested | `make test` (`window_n32`, `window_n128`) |
 | Syndrome store, 8 stores of 128 17-bit entries, XOR updates on every flip | built, equal to the syndromes of the window by proof at 8 by 8 and by assertion at both sizes | `make formal` (`store_invariant`), `make test` (`decoder_*`) |
@@ -188,7 +190,7 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Input hold at 75 ps | the SDC's minimum input delay is the smallest clock insertion delay at BC measured in a unit layout before this release (75.0 ps in the hold buffer). The combiner's clean layout measured 65.2 ps to its earliest flop, below it. The window's lookup takes its marks through the crossbar, so the SDC adds 70 ps to those ports only, three quarters of their earliest arrival from any start (96.2 ps at BC in `make synth SYN_BUILD=reduced SYN_TOP=cfec_top`, ideal clocks and no wires). |
 | Port budgets between units | every block is laid out with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The store's fill and decode blocks hold no register, and the window's drain and lookup blocks pass a few signals straight through, so those paths cross several blocks. The paths between units are timed only in the whole full-size top before placement. |
 | CI time | the requirements aim at half an hour for the six targets. This release candidate took 51 min 25 s on eight cores with a full-size synthesis, layouts and a gate-level build beside it. No run of this release was made on an idle machine, on eight cores or on two. The best eight-core run took 30 min 21 s on an earlier version, and the last two-core run 1 h 27 min 3 s beside other builds. |
-| Known-issue cases in CI | `top_qpsk_sync_leave_lost_apply_n32` and `top_qpsk_sync_leave_lost_resync_n32`, for the edges of the synchronized state below. Every other case in `dv/tests.list` is expected to pass. |
+| Known-issue cases in CI | none. Every case in `dv/tests.list` is expected to pass. |
 | Excluded cover point | `c_budget_drop` cannot be reached at N = 32, and the full-size cases that reach it are built without coverage. It is excluded in `dv/coverage_waivers.txt` with this reason, and `make coverage` prints it. |
 | Mutants | m23 and m32 to m35 left the table because they did not build (their faults trip the elaboration check of the three-core gearbox) and m31 because its line is gone. m05 and m11 left it because their lines are gone. |
 | Full-size decoder smoke case outside CI | `decoder_smoke_errors_n128` needs a full-size decoder model of its own, so it runs from `make test-full`, where it passes on this release. On four or more cores the five `decoder_*_n128` cases in CI check the same decoder bit for bit. |
@@ -198,6 +200,8 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Equal erased frames in the scoreboard | after an output truncation the scoreboard pairs the design's frames with the model's by whole frames in stream order. Inside a run of identical erased frames a lost or duplicated frame cannot be seen in the data, and only the comparison of `OUT_TRUNCATIONS` and `OUT_DROPPED_BEATS` at the end of a case catches it. After `rst_n` with no frame open at the output, the first frame whose first beat matches is still taken. Once the output stage has closed a frame that `rst_n` cut, the frames are compared from the model's first frame after the reset. |
 | Proof times on a small machine | `make formal` runs at most as many tasks as there are cores, each with a limit of 600 s, and a task that reaches it fails. At a load average of about 30 the store tasks took up to 549 s, so a busy two-core machine can still reach the limit. |
 | ID bound at the unsynchronized timer | the model checks core IDs only at synchronized frame decisions, so the ID bound at boundaries of the unsynchronized timer is checked only by `deskew_n32` and by the absence of `ID_ALARM` in `top_qpsk_gap_apply*_n32`. A stopped core's aligner starts in hunt when it is enabled again, in the design and the model, and six cases check that `ID_ALARM` stays clear when it is (`top_qpsk_core_count_return_n32`, `top_qam16_core_count_return_n32`, `top_qpsk_core_swap_noise_n32`, `top_qpsk_core_swap_id_n32`, `top_qam16_core_swap_skew_n32`, `top_qpsk_presetn_at_load_n32`). |
-| Edges of the synchronized state | the `top_qpsk_sync_*` cases place an apply or `CTRL.RESYNC` in every clock from 4 before to 4 after each edge of the synchronized state, with the model following Synchronized state in the specification. In this tree the read side still leaves the synchronized state later than the clock after the decision clock, holds a pending apply past it, and takes a `CTRL.RESYNC` in the decision clock of the first frame read into the next decision. Twelve of the 28 cases at N = 32 and one of the two at N = 128 fail on this and are listed as known issues until the read side follows the rule. `STATUS.DESKEW_SYNCED` of the model follows the same edges in every case. The model's older calls for an apply or `CTRL.RESYNC`, which the other cases make in the middle of a frame or before the first read, still judge the state by the model's own step, which runs 8 clocks ahead of the design's read side. The model places the decision clock 4 clocks after the frame boundary, which holds without idle clocks, and no case has idle clocks around these edges. With `LOST_FRAMES` at 1 the model also resynchronizes by the lost rule while the lanes are locked before their core IDs are accepted and the read side does not (`RESYNCS` of 1 against 4 in the first 1,300 clocks of `top_qpsk_sync_leave_lost_resync_n32`), and the identical erased frames of that stretch hide the difference from the stream comparison. |
+| Model timing at the edges of the synchronized state | the model places a frame's decision clock 4 clocks after its boundary, which holds without idle clocks, and no `top_qpsk_sync_*` case has idle clocks around its edge. The older testbench paths for an apply or `CTRL.RESYNC` in the middle of a frame or before the first read judge the state by the model's own step, 8 clocks ahead of the design's read side, which is exact only away from the edges. `STATUS` is read every 3 clocks around an edge, so each case sees every third clock and the sweeps over offsets fill in the rest. The `RESYNC` interrupt and `RESYNCS` step in the clock after `DESKEW_SYNCED` falls, and the specification does not fix that clock. |
+| Lost rule while core IDs are pending | a lane that is locked and in time but has no accepted core ID yet is not usable, so its frames count as lost (Deskew and lane reorder in the specification). After a change of modulation or core count, a `LOST_FRAMES` below `ID_PERSIST` therefore resynchronizes the read side while the IDs are being accepted. Those frames are erased either way, so only `RESYNCS` and the `RESYNC` interrupt show it. A rule that counts such lanes as usable was tried in the read side and the model. The two still differed on `RESYNCS` in 24 cases after a mode or core-count change, the cause was not traced, and the release keeps the read side's rule. |
 | Counters across a lone datapath reset | the model does not time the design's drain, so the blocks that `rst_n` cuts short are found from the design's `BLOCKS_DECODED` in the first snapshot after the reset, which must lie at most four blocks below the model's count. The decoder counters are then compared exactly at every snapshot, `FRAMES_OUT` within the two clocks before it, and every counter exactly at the end of the case (`top_qpsk_apb_rst_counters_n32`). |
-| Drawn mixes and resets | mixes 1 to 46 draw no reset. Mixes 47 to 62 draw one `rst_n` and one `presetn` each but no APB traffic, and at most one reset of a mix is timed from a resynchronization. |
+| Drawn mixes and resets | mixes 1 to 46 draw no reset. Mixes 47 to 62 draw one `rst_n` and one `presetn` each but no APB traffic, and at most one reset of a mix is timed from a resynchronization. A case with a reset skips the comparison of the counters and `IRQ_RAW` at its end, so counters across `rst_n` are compared only by `top_qpsk_apb_rst_counters_n32`. The reset offsets are placed from predicted frame ends that ignore idle clocks, so a reset can land a few clocks from its drawn offset, and the run prints where it fell. |
+| Faults that the mutant tests miss outside the table | among faults tried by hand beside the drawn rows, setting the budget stage's decode valid in reset survives `arbiter_n32`, because that bit drives only a port that the flip-order harness reads. `proof_n8` never checks the store's `lookup_touched` or `store_zero` outputs, so faults there are caught only by `decoder_errors_n32`, which the drawing script now names as their test. |
