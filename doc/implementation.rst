@@ -1363,6 +1363,24 @@ input delay, and the lookup's crossbar inputs with 145 ps.
      - 0
      - 0
      - 1 h 14 min 8 s / 8.0 GB from global routing on
+   * - ``cfec_arbiter_select_stage``
+     - 43,578
+     - not kept
+     - 40%
+     - +274.6 / +611.1 ps
+     - +73.1 / +40.7 ps
+     - 0
+     - 0
+     - 59 min 36 s / 14.7 GB from global routing on
+   * - ``cfec_deskew`` (read side with the edges of the synchronized state)
+     - 13,607 and 4 macros
+     - 2,734 um²
+     - 44%
+     - +612.5 / +798.0 ps
+     - +42.4 / +4.9 ps
+     - 0
+     - 0
+     - 38 min 54 s / 5.1 GB
 
 The store slot's detailed routing was stopped twice by the out-of-memory
 killer (at 6.2 and 7.8 GB) and taken up again from its global routing result
@@ -1426,31 +1444,23 @@ synthesis inserted 39 buffers for 61 endpoints, and the routed block gives
 +43.7 / +78.1 ps of hold slack from the marks inputs at WC and BC. Its setup
 and hold figures are the same as in its earlier clean run at 155 ps.
 
-Blocks not laid out clean
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Blocks that needed several runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These blocks have no clean layout of this release:
+Three blocks routed clean only after earlier runs failed:
 
-- ``cfec_arbiter_select_stage`` (35,406 cells in the reduced top, 42,002
-  after placement and clock tree synthesis, at 40% utilization) passed
-  global routing with no overflow. Its detailed routing reached 7,457 faults
-  at 60 percent of the first iteration and 11.1 GB, and the out-of-memory
-  killer stopped it, because other builds shared the machine. The whole
-  arbiter before the split was stopped in the pin access of detailed routing
-  in the previous release candidate.
-- ``cfec_tracker`` (39,166 cells) passed global routing. Its detailed routing
-  was first stopped to free memory for the full-size synthesis and taken up
-  again from its global routing result. Taken up again beside the other layouts, it
-  was stopped by the out-of-memory killer at 10.7 GB in the first iteration
-  of detailed routing.
-- ``cfec_deskew`` was stopped once by the out-of-memory killer in detailed
-  routing and taken up again from its global routing result. That run routed clean (13,641 cells and 4
-  macros, no fault, no unrouted net, +501.7 / +747.6 ps setup) but left
-  -3.3 ps of hold at BC from a read-side register into a register-file macro,
-  whose clock arrives about 40 ps after the flop's. A rerun from placement
-  with 20 ps and then 5 ps of hold margin stopped at the buffer limit of hold
-  repair in clock tree synthesis, because the input paths at 75 ps then need
-  more buffers than the flow allows.
+- ``cfec_arbiter_select_stage`` was stopped by the out-of-memory killer in
+  detailed routing at 11.1 GB while other builds shared the machine. Taken up
+  again from its global routing result alone on the machine, it routed clean.
+- ``cfec_tracker`` was stopped twice in detailed routing, once to free memory
+  for the full-size synthesis and once by the out-of-memory killer at 10.7 GB.
+  Taken up again alone, it routed clean.
+- ``cfec_deskew`` left -3.3 ps of hold at BC from a read-side register into a
+  register-file macro, whose clock arrives about 40 ps after the flop's. Reruns
+  from placement with 20 ps and 5 ps of hold margin stopped at the buffer limit
+  of hold repair in clock tree synthesis. The flow now adds 15 ps of hold
+  margin at the macros' clock pins only in the repair after global routing,
+  and the block is clean with it.
 
 A run taken up again counts its run time and memory from global routing on,
 with the same flow call, timing step and report script.

@@ -178,7 +178,7 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` on this release candidate | 560,152 cells in 8 min 59 s and 1.7 GB, +890.1 ps setup at WC and +1,717.6 ps at BC from register to register, and -11.9 ps hold at BC with ideal clocks |
 | `make synth SYN_BUILD=full SYN_TOP=cfec_top` on this release candidate | ran to its end without error. 4,066,092 cells and 93 macros, synthesis in 1 h 27 min 52 s at 10.3 GB and one OpenSTA run per corner (10 min 32 s and 7 min 30 s, 14.5 GB at the most). Every register path meets the clock, +223.4 ps at WC and +1,393.1 ps at BC (the arbiter's budget scan), with ideal clocks, and so does every named path between units that starts at a register. `rst_n` is -6,393.1 ps at WC before it is buffered, and hold is -11.9 ps at BC. |
 | `make synth SYN_BUILD=full SYN_TOP=<unit>`, last run of each unit | every unit meets setup from register to register at both corners |
-| `make pnr` | 25 of 25 blocks clean from the RTL of this release and one SDC. The arbiter's select stage (43,578 cells placed, +274.6 / +611.1 ps setup, +73.1 / +40.7 ps hold, 59 min 36 s and 14.7 GB from global routing on) and the tracker (43,577 cells, +421.5 / +1,084.4 ps, +52.1 / +19.6 ps, 21 min 27 s and 13.1 GB from global routing on) routed clean alone on the machine. The deskew (+504.0 / +748.2 ps, +34.1 / +9.0 ps) is clean with 15 ps more hold margin at its macros' clock pins in the repair after global routing, and the window's lookup (+758.7 / +858.2 ps, +26.7 / +29.7 ps, 27 min 57 s and 3.2 GB) with its crossbar inputs given 70 ps, three quarters of their earliest arrival of 96.2 ps. The netlists of the 19 blocks laid out before these changes were synthesized again from this release and are identical. |
+| `make pnr` | 25 of 25 blocks clean from the RTL of this release and one SDC. The arbiter's select stage (43,578 cells placed, +274.6 / +611.1 ps setup, +73.1 / +40.7 ps hold, 59 min 36 s and 14.7 GB from global routing on) and the tracker (43,577 cells, +421.5 / +1,084.4 ps, +52.1 / +19.6 ps, 21 min 27 s and 13.1 GB from global routing on) routed clean alone on the machine. The deskew, laid out again from the read side of this release (13,607 cells and 4 macros, +612.5 / +798.0 ps setup, +42.4 / +4.9 ps hold, 38 min 54 s and 5.1 GB), is clean with 15 ps more hold margin at its macros' clock pins in the repair after global routing, and the window's lookup (+758.7 / +858.2 ps, +26.7 / +29.7 ps, 27 min 57 s and 3.2 GB) with its crossbar inputs given 70 ps, three quarters of their earliest arrival of 96.2 ps. The netlists of the 19 blocks laid out before these changes were synthesized again from this release and are identical. |
 
 ## Known issues
 
