@@ -275,9 +275,9 @@ The Verilator check runs the top-level testbench on ``qpsk_noisy_n32`` (seed
 2) without its decoder probes. On the reduced netlist of this release it
 passed 48 frames and 2,755 beats bit for bit, with at most 172 clocks of
 latency. The build and run took about 25 minutes on two cores beside a CI
-run. A second ``make gate`` on the netlist of this release, after the SDC
-change of the lookup's crossbar inputs, passed both checks with the same
-figures in 18 min 17 s at a peak of 6.9 GB, beside a layout.
+run. On the netlist of release 1.0, with the read side's new edges, the
+tracker's carried settings and the new ``ID``, ``make gate`` passed both checks
+with the same figures in 9 min 53 s after its synthesis, beside a layout.
 
 Full-size arbiter testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -388,14 +388,19 @@ Runs
      - Memory macros
      - Worst setup slack WC / BC
      - Time / peak memory
-   * - ``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``, this release
+   * - ``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``, release 1.0
+     - 560,405
+     - 6 fakeregfile_128x64
+     - +874.0 / +1,709.9 ps
+     - 6 min 47 s / 1.7 GB
+   * - ``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``, the last release
        candidate
      - 560,152
      - 6 fakeregfile_128x64
      - +890.1 / +1,717.6 ps
      - 8 min 59 s / 1.7 GB
-   * - ``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``, the previous
-       release candidate
+   * - ``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``, the release
+       candidate before it
      - 557,556
      - 6 fakeregfile_128x64
      - +890.3 / +1,727.7 ps
@@ -522,11 +527,12 @@ Runs
      - none
      - +1,951.5 / +2,210.6 ps
      - 27 s / 0.3 GB
-   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_tracker``
-     - 38,798
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_tracker``, settings carried
+       with their words
+     - 39,521
      - none
-     - +1,027.3 / +1,779.3 ps
-     - 4 min 54 s / 0.4 GB
+     - +1,148.1 / +1,826.0 ps
+     - 1 min 30 s / 0.4 GB
    * - ``make synth SYN_BUILD=full SYN_TOP=cfec_combiner`` (one of 4)
      - 39,358
      - none
@@ -537,11 +543,13 @@ Runs
      - none
      - +1,549.3 / +2,024.0 ps
      - 3 min 32 s / 0.4 GB
-   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_deskew``
-     - 49,464
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_deskew``, edges of the
+       synchronized state
+     - 49,671
      - 52 fakeregfile_128x64
-     - +1,482.9 / +1,981.8 ps
-     - 1 min 38 s / 0.4 GB
+     - +1,482.9 / +1,981.8 ps. From port to port +619.0 ps at WC
+       (``cfg.three_core`` to ``frame_boundary``).
+     - 32 s / 0.4 GB
    * - ``make synth SYN_BUILD=full SYN_TOP=cfec_interleaver``
      - 34,872
      - none
@@ -1064,7 +1072,7 @@ commit register. Each stage ends in its own registers, and
      - ``cfec_combiner``, whole
    * - Channel-quality tracker
      - 1
-     - 39,166
+     - 39,044
      - ``cfec_tracker``, whole
    * - Frame aligner
      - 4
@@ -1345,15 +1353,15 @@ input delay, and the lookup's crossbar inputs with 145 ps.
      - 0
      - 0
      - 14 min 59 s / 2.9 GB
-   * - ``cfec_regs``
-     - 16,876
-     - 2,310 um²
-     - 43%
-     - +620.6 / +809.7 ps
-     - +24.6 / +27.1 ps
+   * - ``cfec_regs`` (version 1.0 in ``ID``)
+     - 17,045
+     - 2,331 um²
+     - 42%
+     - +698.5 / +833.9 ps
+     - +29.7 / +30.2 ps
      - 0
      - 0
-     - 34 min 1 s / 6.0 GB
+     - 20 min 5 s / 5.8 GB
    * - ``cfec_synd_store_slot``
      - 26,335
      - 2,977 um²
@@ -1372,6 +1380,15 @@ input delay, and the lookup's crossbar inputs with 145 ps.
      - 0
      - 0
      - 59 min 36 s / 14.7 GB from global routing on
+   * - ``cfec_tracker`` (settings carried with their words)
+     - 44,459
+     - 5,494 um²
+     - 43%
+     - +656.0 / +1,405.7 ps
+     - +40.4 / +13.3 ps
+     - 0
+     - 0
+     - 1 h 22 min 44 s, about 36 min of it stopped / 11.8 GB
    * - ``cfec_deskew`` (read side with the edges of the synchronized state)
      - 13,607 and 4 macros
      - 2,734 um²
