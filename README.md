@@ -79,11 +79,10 @@ notes.
 
 | Run | Cores | Wall time |
 |---|---|---|
-| `.ci/run` on this release candidate, on a clean clone with an empty home, beside a full-size synthesis, three to five layouts and a gate-level build | 8 | 51 min 25 s, every target passed |
-| `.ci/run` on the previous release candidate, with an empty home, beside a reduced-top synthesis and one layout | 8 | 36 min 10 s, every target passed |
-| `.ci/run` on the version with the apply cases, with nothing beside it | 8 | 30 min 21 s |
-| `.ci/run` in the CI that landed the version before this release | 8 | 36 min 27 s |
-| `taskset -c 0,1 .ci/run` on the version before this release's test changes, with a synthesis and test builds on the other cores | 2 | 1 h 27 min 3 s, within the CI's time limit of 120 minutes |
+| `.ci/run` on this release, with no other work running (a stopped layout held 1.2 GB) | 8 | 18 min 51 s, every target passed |
+| `taskset -c 0,1 .ci/run` on this release, with layouts, syntheses and a gate-level run on the other six cores | 2 | 1 h 4 min 45 s, every target passed (`make test` 219 cases in 52 min 43 s, the five `decoder_*_n128` cases going to `make test-full` on fewer than four cores) |
+| `.ci/run` in the CI that landed the version before this release | 8 | 18 min 52 s |
+| `taskset -c 0,1 .ci/run` on an earlier version, with a synthesis and test builds on the other cores | 2 | 1 h 27 min 3 s |
 
 ## Features
 
@@ -125,9 +124,9 @@ the product's figures.
 | Engine-cycles active at 1 dB above threshold | at most 25% | met, 11.6% at 8.7 dB, 1.05 dB above the measured threshold of 7.65 dB | `make test` (`top_qpsk_target3_n128`) |
 | Window writes (flips) per bit position at 1 dB above threshold | at most 5% | met, 0.33% at 8.7 dB, 1.05 dB above the measured threshold of 7.65 dB | `make test` (`top_qpsk_target3_n128`) |
 | Commit budget P, smallest power of two within 0.05 dB of unlimited | rule of Threshold sweep in the test plan | met by P = 8, the RTL's value. P = 8 is 0.042 dB above unlimited with reliability marks and 0.043 dB without, each with a standard error of 0.002 dB (four and six seed sets of 12,000 blocks a point). | `make sweep` with the budget run's arguments (Threshold sweep in the test plan) |
-| Full-size clock, 2.5 ns | no negative setup or hold slack at WC and BC | not met. The whole full-size top of this release meets the clock on every register path after synthesis, +223.4 ps at WC and +1,393.1 ps at BC with ideal clocks. The unbuffered `rst_n` net (-6,393.1 ps at WC) and hold at BC (-11.9 ps) wait for placement and the clock tree, and the full size is not laid out. | `make synth SYN_BUILD=full SYN_TOP=cfec_top` |
+| Full-size clock, 2.5 ns | no negative setup or hold slack at WC and BC | not met. The whole full-size top, synthesized from the RTL before this release's changes to the read side and the tracker, meets the clock on every register path after synthesis, +223.4 ps at WC and +1,393.1 ps at BC with ideal clocks. The two changed units, synthesized alone at full size from this release, meet it with +1,482.9 ps (deskew) and +1,148.1 ps (tracker) at WC. The unbuffered `rst_n` net (-6,393.1 ps at WC) and hold at BC (-11.9 ps) wait for placement and the clock tree, and the full size is not laid out. | `make synth SYN_BUILD=full SYN_TOP=cfec_top` |
 | Layout sign-off of the reduced build | every block routed, no router DRC violation, no negative setup or hold slack at WC and BC | met. All 25 blocks are clean from the RTL of this release with the SDC's 75 ps minimum input delay. | `make pnr` |
-| CI time, six targets | half an hour | not met. This release candidate took 51 min 25 s on eight cores beside a full-size synthesis, layouts and a gate-level build, the first whole run with `make lint` beside `make test`. No run of this release was made on an idle machine. The best eight-core run, with nothing beside it, took 30 min 21 s on an earlier version, and the last two-core run 1 h 27 min 3 s beside other builds. | `.ci/run` |
+| CI time, six targets | half an hour | met on eight cores, not on two. This release took 18 min 51 s on eight cores with no other work running, and 1 h 4 min 45 s on two (`taskset`) with layouts and syntheses on the other six cores, within the CI's limit of 120 minutes. | `.ci/run` |
 
 Target 1 is checked on every block at full size with `tready` held high, the
 blocks held in the window through a resynchronization included (Latency and
@@ -141,11 +140,11 @@ Threshold sweep of the implementation notes.
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit and top-level tests in `dv/tests.list` | 175 passed, none failed and none listed as a known issue, in the eight-core `.ci/run` of this release candidate (2,375 s on 7 cores and 4 GB) | `make test` |
+| Unit and top-level tests in `dv/tests.list` | 224 passed, none failed and none listed as a known issue, in the eight-core `.ci/run` of this release (852 s on 6 cores and 7 GB, with `make lint` and `make elab` beside it) | `make test` |
 | Full-size decoder smoke case with errors (`decoder_smoke_errors_n128`) | passes on this release (12 min 8 s, most of it the build) | `make test-full` |
 | Decoder against the C model, bit for bit, N = 32 and 128 | passes, with the review cases, idle clocks near every shift (`decoder_idle_n32`), a late crossing commit into the retiring pair (`decoder_late_n32`) and a flush with forced shifts (`decoder_flush_n32`) | `make test` (`decoder_*`) |
-| Commit arbiter against a slot-by-slot reference of Arbitration rules 1 to 5, N = 32 and 128 | passes, with early and late stale drops (also after a shift) and same-slot drops. No budget drop can occur at N = 32, so the budget is checked by `arbiter_budget`, the full-size decoder cases and the full-size arbiter testbench, which passes on the three-stage arbiter of this release (12 min 55 s). | `make test` (`arbiter_n32`, `arbiter_budget`), `make -f dv/unit/arbiter/arbiter.mk run N=128` |
-| Top level against the C model, bit for bit, N = 128 | 21 cases pass (QPSK and 16QAM, noisy, maximum skew, three cores in both modulations, swap with a slip, a core that dies and returns, a stall pattern, both resets, a modulation change, a round trip through the shadow registers, a core-count change, and five resynchronization cases) | `make test` (`top_*_n128`) |
+| Commit arbiter against a slot-by-slot reference of Arbitration rules 1 to 5, N = 32 and 128 | passes, with early and late stale drops (also after a shift) and same-slot drops. No budget drop can occur at N = 32, so the budget is checked by `arbiter_budget`, the full-size decoder cases and the full-size arbiter testbench, which passes on this release with the merged flips of every slot checked against its reference (3 min 34 s). | `make test` (`arbiter_n32`, `arbiter_budget`), `make -f dv/unit/arbiter/arbiter.mk run N=128` |
+| Top level against the C model, bit for bit, N = 128 | 26 cases pass (QPSK and 16QAM, noisy, maximum skew, three cores in both modulations, swap with a slip, a core that dies and returns, a stall pattern, both resets, a modulation change, a round trip through the shadow registers, a core-count change, five resynchronization cases, two drawn mixes with resets, two edges of the synchronized state and a stopped port with 16 idle clocks before its read time) | `make test` (`top_*_n128`) |
 | Every unflagged beat against the transmitted payload | checked on every beat of every top-level case | `make test` (`top_*`) |
 | Corner cases of the requirements | pass: a core dies mid-frame (`top_qpsk_core_dies_n32`, `top_qpsk_core_dies_n128`), swapped cores (`top_qpsk_swap_n32`, `top_qpsk_swap_slip_n128`), skew at the limit while a core slips (`top_qpsk_skew_slip_n32`), a stall pattern flows out flagged (`decoder_stall_n32`, `top_qpsk_stall_n32`, `top_qpsk_stall_n128`), and a modulation change under traffic (`top_qpsk_mode_change_n32`, `top_qpsk_mode_change_n128`) | `make test` |
 | Component code against galois, m = 8 and 6, and combiner against a NumPy max-log demapper | pass | `make test` (`code_galois`, `combiner_numpy`) |
@@ -153,10 +152,10 @@ Threshold sweep of the implementation notes.
 | Drain a fixed 15 clocks (RETIRE_SLOT + 2) after each completing write or forced shift, scheduler at N = 32 | proved by abc pdr | `make formal` |
 | Output stage at N = 8, beats and frames in order through backpressure, truncation and both resets | proved by k-induction (depth 5) | `make formal` |
 | No position flipped twice, commit arbiter and syndrome store at N = 16 | proved by k-induction (depth 3), and the harness runs in Verilator with random inputs | `make formal`, `make test` (`flip_order_n16`) |
-| Line, branch and cover-point coverage of the N = 32 and unit runs | 537 of 538 lines, 840 of 842 branches and all 86 planned cover points, with `c_budget_drop` excluded with its reason. A waiver whose text has moved fails the target. | `make coverage` |
-| Mutants, 33 deliberate test bugs in `mutants/ci.list` (m05, m11, m23 and m31 to m35 dropped, m36 to m41 drawn) | 33 passed: 32 killed by their tests and m14 proved equivalent with eqy (`mutants/m14.eqy`). None is waived. The run took 11 min 14 s with `MUTANT_JOBS=2` beside other builds. m39 to m41 (drawn from the blocks split out of the arbiter, the window and the store) added 109 s of build and run time to it, and took 2 min 50 s alone with their baseline runs from an empty compiler cache. | `make mutants` |
+| Line, branch and cover-point coverage of the N = 32 and unit runs | 538 of 539 lines, 844 of 846 branches and all 86 planned cover points, with `c_budget_drop` excluded with its reason. A waiver whose text has moved fails the target. | `make coverage` |
+| Mutants, 33 deliberate test bugs in `mutants/ci.list` (m05, m11, m23 and m31 to m35 dropped, m36 to m41 drawn) | 33 passed in the eight-core `.ci/run` of this release: 32 killed by their tests and m14 proved equivalent with eqy (`mutants/m14.eqy`). None is waived. m39 to m41 (drawn from the blocks split out of the arbiter, the window and the store) added 109 s of build and run time, measured beside other builds. | `make mutants` |
 | Synthesized output stage (N = 32) started from X in Icarus | every control output known from the first clock after reset | `make gate GATE_TOP=cfec_output_stage` |
-| Synthesized reduced top of this release candidate started from X in Icarus | every control output known from the first clock after reset | `make gate` |
+| Synthesized reduced top of this release started from X in Icarus | every control output known from the first clock after reset (run on this release, 9 min 53 s after its synthesis) | `make gate` |
 | The same netlist against the C model in Verilator on `qpsk_noisy_n32` | passes, 48 frames and 2,755 beats bit for bit, at most 172 clocks of latency | `make gate` |
 
 The proof times are given in Formal proofs, and the gate-level checks are
@@ -166,7 +165,7 @@ described in the implementation notes. `make gate` is not part of CI.
 
 The full size goes through `make synth` only. `make pnr` lays out the reduced
 build (N = 32, 20 engines) unit by unit from the same config and SDC, because
-the reduced top is 560,152 cells. The window goes as its slot, its crossbar,
+the reduced top is 560,405 cells. The window goes as its slot, its crossbar,
 its two RAM wrappers and its fill, drain and lookup blocks, the syndrome store
 as its slot, its bypass and its fill, decode and read blocks, the commit
 arbiter as its check, budget and select stages, and every other unit whole.
@@ -175,21 +174,21 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Run | Result |
 |---|---|
 | `make elab` on the full, reduced and proof builds | no unintended latch, combinational loop, undriven or multiply driven net, in the CI run of this release |
-| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` on this release candidate | 560,152 cells in 8 min 59 s and 1.7 GB, +890.1 ps setup at WC and +1,717.6 ps at BC from register to register, and -11.9 ps hold at BC with ideal clocks |
-| `make synth SYN_BUILD=full SYN_TOP=cfec_top` on this release candidate | ran to its end without error. 4,066,092 cells and 93 macros, synthesis in 1 h 27 min 52 s at 10.3 GB and one OpenSTA run per corner (10 min 32 s and 7 min 30 s, 14.5 GB at the most). Every register path meets the clock, +223.4 ps at WC and +1,393.1 ps at BC (the arbiter's budget scan), with ideal clocks, and so does every named path between units that starts at a register. `rst_n` is -6,393.1 ps at WC before it is buffered, and hold is -11.9 ps at BC. |
-| `make synth SYN_BUILD=full SYN_TOP=<unit>`, last run of each unit | every unit meets setup from register to register at both corners |
-| `make pnr` | 25 of 25 blocks clean from the RTL of this release and one SDC. The arbiter's select stage (43,578 cells placed, +274.6 / +611.1 ps setup, +73.1 / +40.7 ps hold, 59 min 36 s and 14.7 GB from global routing on) and the tracker (43,577 cells, +421.5 / +1,084.4 ps, +52.1 / +19.6 ps, 21 min 27 s and 13.1 GB from global routing on) routed clean alone on the machine. The deskew, laid out again from the read side of this release (13,607 cells and 4 macros, +612.5 / +798.0 ps setup, +42.4 / +4.9 ps hold, 38 min 54 s and 5.1 GB), is clean with 15 ps more hold margin at its macros' clock pins in the repair after global routing, and the window's lookup (+758.7 / +858.2 ps, +26.7 / +29.7 ps, 27 min 57 s and 3.2 GB) with its crossbar inputs given 70 ps, three quarters of their earliest arrival of 96.2 ps. The netlists of the 19 blocks laid out before these changes were synthesized again from this release and are identical. |
+| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` on this release | 560,405 cells in 6 min 47 s with its timing and 1.7 GB, +874.0 ps setup at WC and +1,709.9 ps at BC from register to register, and -11.9 ps hold at BC with ideal clocks. The unbuffered `rst_n` input is -769.9 ps at WC before placement. The crossbar's earliest arrival at the lookup's marks inputs is 96.2 ps at BC. |
+| `make synth SYN_BUILD=full SYN_TOP=cfec_top` on the RTL before this release's changes to the deskew read side and the tracker | ran to its end without error. 4,066,092 cells and 93 macros, synthesis in 1 h 27 min 52 s at 10.3 GB and one OpenSTA run per corner (10 min 32 s and 7 min 30 s, 14.5 GB at the most). Every register path meets the clock, +223.4 ps at WC and +1,393.1 ps at BC (the arbiter's budget scan), with ideal clocks, and so does every named path between units that starts at a register. `rst_n` is -6,393.1 ps at WC before it is buffered, and hold is -11.9 ps at BC. |
+| `make synth SYN_BUILD=full SYN_TOP=<unit>`, last run of each unit | every unit meets setup from register to register at both corners. The deskew (49,671 cells and 52 macros, +1,482.9 / +1,981.8 ps) and the tracker (39,521 cells, +1,148.1 / +1,826.0 ps) were synthesized from this release. |
+| `make pnr` | 25 of 25 blocks clean from the RTL of this release and one SDC. The arbiter's select stage (43,578 cells placed, +274.6 / +611.1 ps setup, +73.1 / +40.7 ps hold, 59 min 36 s and 14.7 GB from global routing on) routed clean alone on the machine. The registers, changed only in the `ID` value, are clean again (17,045 cells placed, +698.5 / +833.9 ps setup, +29.7 / +30.2 ps hold, 20 min 5 s and 5.8 GB). The tracker, laid out again from this release's RTL, is clean (44,459 cells placed, +656.0 / +1,405.7 ps setup, +40.4 / +13.3 ps hold, 11.8 GB, 1 h 22 min 44 s of which about 36 min stopped while the eight-core CI ran). The deskew, laid out again from the read side of this release (13,607 cells and 4 macros, +612.5 / +798.0 ps setup, +42.4 / +4.9 ps hold, 38 min 54 s and 5.1 GB), is clean with 15 ps more hold margin at its macros' clock pins in the repair after global routing, and the window's lookup (+758.7 / +858.2 ps, +26.7 / +29.7 ps, 27 min 57 s and 3.2 GB) with its crossbar inputs given 70 ps, three quarters of their earliest arrival of 96.2 ps. The netlists of the 19 blocks laid out before these changes were synthesized again from this release and are identical. |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Full-size top timed only before placement | the whole full-size top of this release meets the clock on every register path after synthesis, with ideal clocks and no wire load. The `rst_n` net to about a million flops is unbuffered until placement (-6,393.1 ps at WC), hold at BC is -11.9 ps before hold repair, and no full-size layout exists to close either. |
+| Full-size top timed only before placement | the whole full-size top of the RTL before this release's last changes (deskew read side and tracker, each synthesized again alone) meets the clock on every register path after synthesis, with ideal clocks and no wire load. The `rst_n` net to about a million flops is unbuffered until placement (-6,393.1 ps at WC), hold at BC is -11.9 ps before hold repair, and no full-size layout exists to close either. |
 | Commit arbiter margin at full size | the worst register path of the whole full-size top is the arbiter's budget scan, with +223.4 ps at WC before placement. In the reduced budget stage's layout the same scan takes 195.4 ps after its input port against 141.1 ps after synthesis (+54.3 ps of wire and placement, more than made up by the capture clock's latency). That path is short and starts at a pin on the die edge, so its ratio does not carry over to the full size, where no layout exists. The scan was not given another stage in this release. |
 | Reduced top hold at BC with ideal clocks | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -11.9 ps of hold slack at BC before placement and clock tree synthesis, which repair hold and run only on the blocks. |
 | Input hold at 75 ps | the SDC's minimum input delay is the smallest clock insertion delay at BC measured in a unit layout before this release (75.0 ps in the hold buffer). The combiner's clean layout measured 65.2 ps to its earliest flop, below it. The window's lookup takes its marks through the crossbar, so the SDC adds 70 ps to those ports only, three quarters of their earliest arrival from any start (96.2 ps at BC in `make synth SYN_BUILD=reduced SYN_TOP=cfec_top`, ideal clocks and no wires). |
 | Port budgets between units | every block is laid out with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The store's fill and decode blocks hold no register, and the window's drain and lookup blocks pass a few signals straight through, so those paths cross several blocks. The paths between units are timed only in the whole full-size top before placement. |
-| CI time | the requirements aim at half an hour for the six targets. This release candidate took 51 min 25 s on eight cores with a full-size synthesis, layouts and a gate-level build beside it. No run of this release was made on an idle machine, on eight cores or on two. The best eight-core run took 30 min 21 s on an earlier version, and the last two-core run 1 h 27 min 3 s beside other builds. |
+| CI time on two cores | the requirements aim at half an hour for the six targets. This release meets it on eight cores (18 min 51 s) and takes 1 h 4 min 45 s on two cores, most of it the Verilator builds and `make test` on one job while `make lint` and `make elab` take the other core. The time was not cut further in this release. |
 | Known-issue cases in CI | none. Every case in `dv/tests.list` is expected to pass. |
 | Excluded cover point | `c_budget_drop` cannot be reached at N = 32, and the full-size cases that reach it are built without coverage. It is excluded in `dv/coverage_waivers.txt` with this reason, and `make coverage` prints it. |
 | Mutants | m23 and m32 to m35 left the table because they did not build (their faults trip the elaboration check of the three-core gearbox) and m31 because its line is gone. m05 and m11 left it because their lines are gone. |
