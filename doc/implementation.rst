@@ -193,19 +193,32 @@ before the other targets.
      - not recorded
      - 56 min 5 s
      -
-   * - ``.ci/run`` on this release, the first with ``make lint`` beside
-       ``make test``, on a clean clone with an empty home and compiler
-       cache, beside a full-size synthesis, three to five layouts and a
-       gate-level build
+   * - ``.ci/run`` on the last release candidate, the first with ``make
+       lint`` beside ``make test``, beside a full-size synthesis, three to
+       five layouts and a gate-level build
      - 8
      - 8 to 20
      - 51 min 25 s
      -
+   * - ``.ci/run`` on release 1.0, with no other work running (a stopped
+       layout held its memory)
+     - 8
+     - about 6
+     - 18 min 51 s
+     -
+   * - ``taskset -c 0,1 .ci/run`` on release 1.0, with layouts, syntheses and
+       a gate-level run on the other six cores
+     - 2
+     - not recorded
+     - 1 h 4 min 45 s
+     -
 
-In the run of this release ``make test`` passed 175 cases in 2,375 s on seven
-cores and 4 GB, the most that the memory left by the synthesis and the layouts
-allowed. ``make coverage``, ``make formal`` and ``make mutants`` followed.
-No run of this release was made on an idle machine.
+In the eight-core run of release 1.0 ``make test`` passed 224 cases in 852 s
+on six cores and 7 GB, with ``make lint`` and ``make elab`` beside it. In the
+two-core run it passed 219 cases in 3,163 s on one core, with ``make lint``
+and ``make elab`` on the other, and the five ``decoder_*_n128`` cases went to
+``make test-full``. ``make coverage``, ``make formal`` and ``make mutants``
+followed in both and passed.
 
 The six-core run of the previous release candidate is the only recorded whole
 run of its commit.
