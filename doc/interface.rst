@@ -193,6 +193,14 @@ from the sign of the LLR (1 when the LLR favours a one). ``magnitude`` counts
 how many of three thresholds the LLR magnitude reaches. An erased bit is
 ``{0, 0}`` and carries an erasure mark.
 
+A clock word of a core is silent when every I and Q value of the core's symbol
+lanes, in both polarizations, has \|y\| < SILENT_EDGE = 8. A silent word is
+erased with the erasure mark, whatever the quantizer set holds. Zero samples
+demap to hard zeros, and an all-zero braid is a codeword, so without this rule
+blocks of a fiber whose cores all collapse would retire with zero syndromes and
+leave unflagged until the tracker faults the cores, about a frame later.
+Traffic at any usable noise level never gives a silent word.
+
 The max-log LLR of a bit with sample y, per real dimension and noise variance
 σ², is taken as:
 
@@ -314,9 +322,10 @@ For the pre-FEC BER estimate, each tributary counts the sample values of its
 subset with \|y\| < ``BER_EDGE``, on every valid clock inside a group.
 ``BER_SAMPLES`` counts the subset values of one tributary in the same clocks.
 The tracker runs on every core whatever ``CORE_EN`` says, and
-``STATUS.CORE_FAULT`` and the ``CORE_FAULT`` interrupt are masked by
-``CORE_EN``. A core that is enabled again stays erased until its fault state
-recovers. With n such values among T, software estimates
+``STATUS.CORE_FAULT`` and the ``CORE_FAULT`` interrupt are masked by the
+active ``CORE_EN``. Enabling a core that is already faulted raises no
+``CORE_FAULT``, and ``STATUS.CORE_FAULT`` shows it. A core that is enabled
+again stays erased until its fault state recovers. With n such values among T, software estimates
 BER ≈ (n/T)·σ²/(2·``BER_EDGE``·A) for QPSK (A = 64), which follows from the
 Gaussian tail. ``NOISE_VAR[t]`` reports E >> 8.
 
