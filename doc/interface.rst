@@ -319,8 +319,11 @@ recovers. The fault state reaches the samples through the quantizer set. A
 faulted core emits erased soft bits with the erasure mark.
 
 For the pre-FEC BER estimate, each tributary counts the sample values of its
-subset with \|y\| < ``BER_EDGE``, on every valid clock inside a group.
+subset with \|y\| < ``BER_EDGE`` over the valid clocks of a group, and
 ``BER_SAMPLES`` counts the subset values of one tributary in the same clocks.
+A group's values are added to ``BER_MARGIN`` and ``BER_SAMPLES`` when the group
+ends, so a group that ``rst_n`` cuts is never counted, and a group open at
+``presetn`` is counted whole in the new period.
 The tracker runs on every core whatever ``CORE_EN`` says, and
 ``STATUS.CORE_FAULT`` and the ``CORE_FAULT`` interrupt are masked by the
 active ``CORE_EN``. Enabling a core that is already faulted raises no
@@ -558,7 +561,8 @@ A block is flagged uncorrectable when any of these holds:
 
 A pair that was never decoded has no retirement check. The two blocks around
 it are flagged by the last rule. Every block that is not flagged must equal
-the transmitted block.
+the transmitted block. Beyond the code's correcting power, a miscorrection can
+leave a wrong block unflagged.
 
 Early end: when ``GATE_EN`` is set and the zero flags of all five active
 stores show zero at any slot from RETIRE_SLOT on, no further reads are issued
@@ -571,9 +575,13 @@ Latency
 A block leaves the window at the sixth shift after the one that its completing
 write makes, so its latency follows the shifts and never the error load. In
 steady traffic that is six intervals plus fixed pipeline delays. Through a
-resynchronization the forced shifts keep the cadence (see Flush). The time
-from a block's last input symbol (on the latest lane) to its last payload bit
-must be at most 200 clocks at the maximum skew, for every block.
+resynchronization the forced shifts keep the cadence (see Flush). At full size
+(N = 128), the time from a block's last input symbol (on the latest lane) to
+its last payload bit must be at most 200 clocks at the maximum skew, for every
+block read with every enabled lane in time. When the latest lane's skew drops,
+the flagged frames read until the lag rule resynchronizes can take up to the
+skew limit longer. The reduced build's frames carry 16 overhead clocks, and it
+takes 203 to 210 clocks with three cores.
 
 Start and discontinuity
 -----------------------
@@ -716,7 +724,8 @@ one plus one. Until the first right check after locking, the lane has no frame
 count and the deskew does not use it.
 
 The core ID is read from the markers of the frames in lock whose alignment
-word matched. Such a marker counts when its ID field is below 4 and check bits
+word matched. The frame whose alignment word completes the lock is in lock, so
+its marker gives the frame count and counts toward ``ID_PERSIST``. Such a marker counts when its ID field is below 4 and check bits
 48 to 51 are right for bits 0 to 3, that is, check bit 48+k is the complement
 of the XOR of bits k, 16+k and 32+k. Every other marker is skipped, and it
 neither extends nor restarts a run. A core ID is accepted after
@@ -778,7 +787,9 @@ Two locked enabled lanes with the same accepted core ID, or an accepted ID not
 below the number of enabled cores, raise ``ID_ALARM``, and every lane involved
 is erased. A lane that is not
 locked or has no accepted ID yet raises no alarm, and its logical lane is
-simply missing.
+simply missing. The ID checks run in every clock, so ``STATUS.ID_ALARM`` and
+the interrupt also show a duplicate that lasts only between two boundaries. The
+lanes of a frame are erased by the check in its boundary clock.
 
 The lanes checked are those enabled in the active set. The number of enabled
 cores that bounds an ID is taken at every read-side frame boundary, including
@@ -1039,7 +1050,9 @@ A change of modulation or core count breaks traffic, because the far end
 changes its frames too. Each aligner goes back to hunt at the first valid word
 whose modulation or core count differs from that of the valid word before it,
 and the hunt takes only alignment words that start in words entered under the
-new settings.
+new settings. A lane is still locked in the valid clock of that first word
+under the new settings and in hunt from the next valid clock, and it drops its
+accepted ID at that word.
 An aligner writes a data clock when it takes the word that follows the one
 holding the first DP symbol of that data clock, so a data clock is written only
 when that word entered under the same settings. With the ports skewed by part
@@ -1069,7 +1082,8 @@ All registers are 32 bits wide on word addresses. Reads of unmapped addresses
 return zero with ``pslverr`` set, and writes to them are ignored with
 ``pslverr`` set. Writes to read-only registers and bits are ignored without an
 error.
-``pstrb`` is honoured on RW registers. ``pready`` is high outside reset, so
+``pstrb`` is honoured on every writable register, ``CTRL`` and
+``IRQ_STATUS`` included. ``pready`` is high outside reset, so
 every transfer takes two clocks. A read returns the register as it stands in
 the setup phase of the transfer.
 
@@ -1104,7 +1118,8 @@ the setup phase of the transfer.
    * - 0x010
      - CFG_MODE
      - RW
-     - [0] MOD (0), [7:4] CORE_EN (0xF), [8] GATE_EN (1)
+     - [0] MOD (0), [7:4] CORE_EN (0xF), [8] GATE_EN (1). ``CORE_EN`` must
+       have three or four bits set.
    * - 0x014
      - CFG_ALIGN
      - RW
@@ -1138,10 +1153,10 @@ the setup phase of the transfer.
      - IRQ_STATUS
      - RW1C
      - IRQ_RAW and IRQ_EN. Writing a one clears that raw bit.
-   * - 0x100 to 0x1C7
+   * - 0x100 to 0x177, 0x180 to 0x1C7
      - counters
      - RO
-     - snapshot values, see below
+     - snapshot values, see below. 0x178 and 0x17C are unmapped.
    * - 0x200 to 0x21C
      - NOISE_VAR[0..7]
      - RO
@@ -1177,7 +1192,9 @@ address and a HI word (bits 47:32) at the address plus 4. Reads return a
 snapshot, which ``CTRL.SNAPSHOT`` takes of all counters in one clock, so a set
 of reads is consistent. ``CTRL.SNAPSHOT_CLEAR`` takes the snapshot and clears
 the counters in the same clock. An event in that clock is counted in the new
-period.
+period. ``CTRL.SNAPSHOT`` and ``SNAPSHOT_CLEAR`` act in the access phase of
+their write, so a read whose setup phase follows at once returns the new
+snapshot.
 
 .. list-table::
    :header-rows: 1
@@ -1217,6 +1234,10 @@ of exactly the blocks that its ``BLOCKS_DECODED`` counts since the last clear,
 as long as no counter has saturated. A block counted in the clock of a
 ``SNAPSHOT_CLEAR`` falls whole into the new period. When ``rst_n`` falls
 before a block is counted, the block is never counted.
+
+``RESYNCS`` and the RESYNC interrupt step in the clock after
+``DESKEW_SYNCED`` falls, and a decision that ``rst_n`` cuts before its decision
+clock is not counted.
 
 Resets
 ------
@@ -1258,7 +1279,8 @@ ignored and no block enters the output FIFO. A beat the output stage is
 offering stays offered until it is accepted, and the FIFO contents are sent.
 When a frame was open in the FIFO, the output stage appends a closing beat
 (zero data, all bytes kept, ``tlast`` and both ``tuser`` bits set) before any
-later frame. After ``rst_n`` rises, samples are taken in the first clock and
+later frame. The closing beat counts in ``FRAMES_OUT`` only. ``rst_n`` raises
+no OUT_TRUNCATED for it and no LOCK_LOST for the lanes it unlocks. After ``rst_n`` rises, samples are taken in the first clock and
 lanes must lock again.
 
 Where requests meet

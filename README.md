@@ -199,7 +199,7 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Equal erased frames in the scoreboard | after an output truncation the scoreboard pairs the design's frames with the model's by whole frames in stream order. Inside a run of identical erased frames a lost or duplicated frame cannot be seen in the data, and only the comparison of `OUT_TRUNCATIONS` and `OUT_DROPPED_BEATS` at the end of a case catches it. After `rst_n` with no frame open at the output, the first frame whose first beat matches is still taken. Once the output stage has closed a frame that `rst_n` cut, the frames are compared from the model's first frame after the reset. |
 | Proof times on a small machine | `make formal` runs at most as many tasks as there are cores, each with a limit of 600 s, and a task that reaches it fails. At a load average of about 30 the store tasks took up to 549 s, so a busy two-core machine can still reach the limit. |
 | ID bound at the unsynchronized timer | the model checks core IDs only at synchronized frame decisions, so the ID bound at boundaries of the unsynchronized timer is checked only by `deskew_n32` and by the absence of `ID_ALARM` in `top_qpsk_gap_apply*_n32`. A stopped core's aligner starts in hunt when it is enabled again, in the design and the model, and six cases check that `ID_ALARM` stays clear when it is (`top_qpsk_core_count_return_n32`, `top_qam16_core_count_return_n32`, `top_qpsk_core_swap_noise_n32`, `top_qpsk_core_swap_id_n32`, `top_qam16_core_swap_skew_n32`, `top_qpsk_presetn_at_load_n32`). |
-| Model timing at the edges of the synchronized state | the model places a frame's decision clock 4 clocks after its boundary, which holds without idle clocks, and no `top_qpsk_sync_*` case has idle clocks around its edge. The older testbench paths for an apply or `CTRL.RESYNC` in the middle of a frame or before the first read judge the state by the model's own step, 8 clocks ahead of the design's read side, which is exact only away from the edges. `STATUS` is read every 3 clocks around an edge, so each case sees every third clock and the sweeps over offsets fill in the rest. The `RESYNC` interrupt and `RESYNCS` step in the clock after `DESKEW_SYNCED` falls, and the specification does not fix that clock. |
+| Model timing at the edges of the synchronized state | the model places a frame's decision clock 4 clocks after its boundary, which holds without idle clocks, and no `top_qpsk_sync_*` case has idle clocks around its edge. The older testbench paths for an apply or `CTRL.RESYNC` in the middle of a frame or before the first read judge the state by the model's own step, 8 clocks ahead of the design's read side, which is exact only away from the edges. `STATUS` is read every 3 clocks around an edge, so each case sees every third clock and the sweeps over offsets fill in the rest. |
 | Lost rule while core IDs are pending | a lane that is locked and in time but has no accepted core ID yet is not usable, so its frames count as lost (Deskew and lane reorder in the specification). After a change of modulation or core count, a `LOST_FRAMES` below `ID_PERSIST` therefore resynchronizes the read side while the IDs are being accepted. Those frames are erased either way, so only `RESYNCS` and the `RESYNC` interrupt show it. A rule that counts such lanes as usable was tried in the read side and the model. The two still differed on `RESYNCS` in 24 cases after a mode or core-count change, the cause was not traced, and the release keeps the read side's rule. |
 | Counters across a lone datapath reset | the model does not time the design's drain, so the blocks that `rst_n` cuts short are found from the design's `BLOCKS_DECODED` in the first snapshot after the reset, which must lie at most four blocks below the model's count. The decoder counters are then compared exactly at every snapshot, `FRAMES_OUT` within the two clocks before it, and every counter exactly at the end of the case (`top_qpsk_apb_rst_counters_n32`). |
 | Drawn mixes and resets | mixes 1 to 46 draw no reset. Mixes 47 to 62 draw one `rst_n` and one `presetn` each but no APB traffic, and at most one reset of a mix is timed from a resynchronization. A case with a reset skips the comparison of the counters and `IRQ_RAW` at its end, so counters across `rst_n` are compared only by `top_qpsk_apb_rst_counters_n32`. The reset offsets are placed from predicted frame ends that ignore idle clocks, so a reset can land a few clocks from its drawn offset, and the run prints where it fell. |
