@@ -47,6 +47,7 @@ package cfec_pkg;
   // Quantizer thresholds on the sample amplitude, saturated at the top
   localparam int THRESHOLD_W = 8;
   localparam int THRESHOLDS = 3;
+  localparam int SILENT_EDGE = 8;  // |y| below it on every symbol lane erases the word
   localparam int COMBINER_DEPTH = 2;  // sample port to soft-bit interface, in clocks
   localparam int ALIGNER_DEPTH = 5;  // soft-bit interface to lane output, in clocks
 

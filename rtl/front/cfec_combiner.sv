@@ -153,6 +153,32 @@ module cfec_combiner
     end
   end
 
+  // SILENCE
+  // Each sample is compared as it was captured, to keep the negation of the
+  // amplitudes off the path into the erasure register.
+  function automatic logic quiet(input logic signed [SAMPLE_W-1:0] sample);
+    return sample > -SAMPLE_W'(SILENT_EDGE) && sample < SAMPLE_W'(SILENT_EDGE);
+  endfunction
+
+  logic [POLS-1:0][LANES_PER_POL-1:0][COMPONENTS-1:0] sample_quiet;
+  logic [POLS-1:0]                                    qam_lanes_quiet;
+  logic [POLS-1:0]                                    upper_lanes_quiet;
+  logic                                               capture_silent;
+
+  always_comb begin
+    for (int pol = 0; pol < POLS; pol++) begin
+      for (int lane = 0; lane < LANES_PER_POL; lane++) begin
+        for (int component = 0; component < COMPONENTS; component++) begin
+          sample_quiet[pol][lane][component] = quiet(capture_samples[pol][lane][component]);
+        end
+      end
+      qam_lanes_quiet[pol]   = &sample_quiet[pol][QAM_LANES-1:0];
+      upper_lanes_quiet[pol] = &sample_quiet[pol][LANES_PER_POL-1:QAM_LANES];
+    end
+  end
+
+  assign capture_silent = &qam_lanes_quiet && (capture_qam || &upper_lanes_quiet);
+
   // OUTPUT
   // The tracker loads the thresholds of a group in the clock of its strobe,
   // so the samples of that clock meet them here, one clock after capture.
@@ -174,7 +200,7 @@ module cfec_combiner
   // off a direct path into a gated register.
   always_ff @(posedge clk) begin
     if (clock_enable) begin
-      soft_out.erased <= quant.erase;
+      soft_out.erased <= quant.erase || capture_silent;
     end
   end
 
