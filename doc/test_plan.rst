@@ -147,6 +147,10 @@ the fault level, so cores enter and leave the fault state.
    * - erasures from a faulted core
      - ``combiner_n32``, ``combiner_n128``
      - ``c_erased_word``
+   * - a silent word is erased whatever the quantizer set holds
+       (``a_silent_word_erased``)
+     - ``combiner_n32``, ``combiner_n128``, ``top_qpsk_core_dies_n32``
+     - ``c_silent_word``
    * - a core faulted in a group that a held set skipped is still erased
      - ``combiner_n32``, ``combiner_n128``, ``top_qpsk_fault_short_group_n32``
      - ``c_skipped_fault_erased``

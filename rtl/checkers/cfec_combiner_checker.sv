@@ -2,16 +2,19 @@
 module cfec_combiner_checker
   import cfec_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  in_valid,
-    input logic                  core_enabled,
-    input logic                  clock_enable,
-    input logic                  gated_clk,
-    input logic                  soft_valid,
-    input logic                  soft_line_valid,
-    input logic                  soft_erased,
-    input soft_t [CORE_BITS-1:0] soft_bits
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       in_valid,
+    input logic  [LANES*SAMPLE_W-1:0] in_i,
+    input logic  [LANES*SAMPLE_W-1:0] in_q,
+    input logic                       in_qam,
+    input logic                       core_enabled,
+    input logic                       clock_enable,
+    input logic                       gated_clk,
+    input logic                       soft_valid,
+    input logic                       soft_line_valid,
+    input logic                       soft_erased,
+    input soft_t [     CORE_BITS-1:0] soft_bits
 );
 
   localparam int LATENCY = COMBINER_DEPTH;
@@ -71,6 +74,37 @@ module cfec_combiner_checker
   assert property (@(posedge clk) started && rst_n && !clock_enable |-> !soft_valid)
   else $error("a stopped combiner holds a valid word");
 
+  // SILENT WORDS
+  // A word taken with every symbol-lane value below SILENT_EDGE in magnitude
+  // leaves erased, whatever the quantizer set holds.
+  function automatic bit loud(input logic [SAMPLE_W-1:0] sample);
+    int value;
+    value = int'($signed(sample));
+    return value >= SILENT_EDGE || value <= -SILENT_EDGE;
+  endfunction
+
+  logic               port_silent;
+  logic [LATENCY-1:0] silent_before = '0;
+
+  always_comb begin
+    port_silent = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!in_qam || lane % LANES_PER_POL < LANES_PER_POL / 2) begin
+        if (loud(in_i[lane*SAMPLE_W+:SAMPLE_W]) || loud(in_q[lane*SAMPLE_W+:SAMPLE_W])) begin
+          port_silent = 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    silent_before <= {silent_before[LATENCY-2:0], port_silent};
+  end
+
+  a_silent_word_erased :
+  assert property (@(posedge clk) started && soft_valid && silent_before[LATENCY-1] |-> soft_erased)
+  else $error("a silent word left with its erasure clear");
+
   // GATED CLOCK EDGES
   // The rule of a stopped core, counted edge by edge: the gated clock runs
   // while the core is enabled and for the LATENCY clocks that the samples of
@@ -114,6 +148,9 @@ bind cfec_combiner cfec_combiner_checker u_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .in_valid       (in_valid),
+    .in_i           (in_i),
+    .in_q           (in_q),
+    .in_qam         (cfg.modulation == MOD_16QAM),
     .core_enabled   (core_enabled),
     .clock_enable   (clock_enable),
     .gated_clk      (gated_clk),
