@@ -1462,6 +1462,11 @@ but do not toggle. The latency stays at 2 clocks. Its layout then needed 272
 hold buffers and measured 65.2 ps of BC clock latency to its earliest flop
 (``capture_qam``), below the 75 ps of the SDC.
 
+The silent-word check was added to the combiner after that layout, and the
+combiner has not been synthesized or laid out since. The check reads the
+capture registers and loads only the erasure register, which runs on the
+free-running clock, so it adds no path into a gated register.
+
 The minimum input delay of the SDC was 20 ps at first, then 250 ps, then
 100 ps and now 75 ps. Every row above was made with 75 ps.
 
