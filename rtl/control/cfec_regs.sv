@@ -315,13 +315,15 @@ module cfec_regs
     end
   end
 
+  // The tracker also runs on stopped cores, so its faults are masked by the
+  // active enables. In the load clock the enables before the load still apply.
   always_comb begin
     irq_event = '0;
     irq_event[IRQ_UNCORRECTABLE] = status.block_uncorrectable;
     irq_event[IRQ_SKEW_OVERFLOW] = status.skew_overflow;
     irq_event[IRQ_OUT_TRUNCATED] = status.truncation;
     irq_event[IRQ_LOCK_LOST] = |(status.lock_lost & loss_enable[LOSS_DEPTH-1]);
-    irq_event[IRQ_CORE_FAULT] = |status.fault_entered;
+    irq_event[IRQ_CORE_FAULT] = |(status.fault_entered & active.mode.core_enable);
     irq_event[IRQ_ID_ALARM] = |(status.id_alarm & ~id_alarm_before);
     irq_event[IRQ_RESYNC] = status.resync;
     irq_event[IRQ_APPLY_DONE] = apply_load;
@@ -462,7 +464,7 @@ module cfec_regs
     status_value[0] = apply_pending;
     status_value[1] = status.deskew_synced;
     status_value[7:4] = status.lane_locked;
-    status_value[11:8] = status.core_fault;
+    status_value[11:8] = status.core_fault & active.mode.core_enable;
     status_value[15:12] = status.id_alarm;
     status_value[23:16] = status.core_id;
   end
