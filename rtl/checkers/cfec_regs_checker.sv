@@ -39,15 +39,17 @@ module cfec_regs_checker
 
   a_access_stable :
   assert property (@(posedge clk) disable iff (!started || !presetn) psel && penable |-> $stable(
-      paddr
-  ) && $stable(
-      pwrite
-  ) && $stable(
-      pwdata
-  ) && $stable(
-      pstrb
+      {paddr, pwrite}
   ))
   else $error("transfer changed between setup and access");
+
+  // A read leaves pwdata free, so only writes hold their data
+  a_write_data_stable :
+  assert property (@(posedge clk) disable iff (!started || !presetn)
+    psel && penable && pwrite |-> $stable(
+      {pwdata, pstrb}
+  ))
+  else $error("write data changed between setup and access");
 
   // COMPLETER
   a_not_ready_in_reset :
