@@ -327,7 +327,11 @@ ends, so a group that ``rst_n`` cuts is never counted, and a group open at
 The tracker runs on every core whatever ``CORE_EN`` says, and
 ``STATUS.CORE_FAULT`` and the ``CORE_FAULT`` interrupt are masked by the
 active ``CORE_EN``. Enabling a core that is already faulted raises no
-``CORE_FAULT``, and ``STATUS.CORE_FAULT`` shows it. A core that is enabled
+``CORE_FAULT``, and ``STATUS.CORE_FAULT`` shows it. The mask is the active
+``CORE_EN`` of the clock in which the tracker reports the fault, so an apply
+that loads in clock L masks from clock L+1. A fault that enters in the load
+clock of an apply that stops the core still raises ``CORE_FAULT``, and one that
+enters in the load clock of an apply that enables the core does not. A core that is enabled
 again stays erased until its fault state recovers. With n such values among T, software estimates
 BER ≈ (n/T)·σ²/(2·``BER_EDGE``·A) for QPSK (A = 64), which follows from the
 Gaussian tail. ``NOISE_VAR[t]`` reports E >> 8.
