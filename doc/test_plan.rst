@@ -216,7 +216,11 @@ late at the limit, a slip of the latest lane at the limit with rejoins at the
 old and at an earlier skew, swapped and duplicate IDs, all lanes lost,
 software requests, the latency-bound rule, three cores, gaps in the line, a
 reset in traffic, and a core stopped by an apply at a frame boundary with 0,
-1, 2 or 9 idle clocks before the read time. Every output clock must carry
+1, 2 or 9 idle clocks before the read time. A directed scenario checks
+counts worked out by hand. With ``READ_MARGIN`` at 1 and zero skew every
+frame start falls in the boundary clock, and software requests at the first
+frame after synchronizing and in mid-traffic must each lose only the frame
+that decided them. Every output clock must carry
 the frame's ``REL_THR``, which cycles through its four values by scenario.
 With ``+random_threshold`` (``deskew_threshold_n128``) it is drawn instead,
 which moves the random stream of every later scenario. The latency of a
@@ -245,6 +249,10 @@ the line stops leaves in the idle clocks.
    * - spread beyond the limit
      - ``deskew_n32``, ``deskew_n128``
      - ``c_skew_overflow``
+   * - search after a resynchronization from the boundary clock of its
+       decision, the boundary that ends the delay included
+     - ``deskew_n32``, ``deskew_n128``
+     - ``c_search_boundary_start``
    * - swapped cores, duplicate ID alarm, substituted lane
      - ``deskew_n32``, ``deskew_n128``
      - ``c_lane_remapped``, ``c_id_alarm``, ``c_lane_substituted``

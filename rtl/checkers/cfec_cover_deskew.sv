@@ -30,7 +30,10 @@ module cfec_cover_deskew
     input logic        [ CORES-1:0]      sample_enable,
     input logic        [ CORES-1:0]      boundary_enable,
     input logic                          out_resync,
-    input logic                          out_valid
+    input logic                          out_valid,
+    input logic                          search_restart,
+    input logic                          any_start,
+    input logic                          resync_act
 );
 
   logic rules;
@@ -48,6 +51,17 @@ module cfec_cover_deskew
   always_comb begin
     for (int lane = 0; lane < CORES; lane++) begin
       remapped[lane] = logical_mapped[lane] && logical_source[lane] != 2'(lane);
+    end
+  end
+
+  // Search holding a start of its boundary clock
+  logic boundary_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      boundary_taken <= 1'b0;
+    end else if (search_restart) begin
+      boundary_taken <= any_start;
     end
   end
 
@@ -100,6 +114,10 @@ module cfec_cover_deskew
   c_report_after_frame :
   cover property (@(posedge clk) rst_n && out_resync && !out_valid);
 
+  // RESYNCHRONIZATION SEARCH
+  c_search_boundary_start :
+  cover property (@(posedge clk) rst_n && resync_act && boundary_taken);
+
 endmodule
 
 bind cfec_deskew cfec_cover_deskew u_cover (
@@ -129,5 +147,8 @@ bind cfec_deskew cfec_cover_deskew u_cover (
     .sample_enable  (sample_enable),
     .boundary_enable(u_read.boundary_enable),
     .out_resync     (out.resync),
-    .out_valid      (out.valid)
+    .out_valid      (out.valid),
+    .search_restart (u_read.search_restart),
+    .any_start      (u_read.any_start),
+    .resync_act     (u_read.tick && u_read.leaving)
 );

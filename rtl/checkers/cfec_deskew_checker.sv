@@ -9,6 +9,8 @@ module cfec_deskew_checker
     input logic                            tick,
     input logic [CORES-1:0]                line_valid,
     input logic                            lane_write,       // any lane writes its buffer
+    input logic                            start_write,      // any lane writes a frame start
+    input logic                            search_found,
     input logic                            reading,
     input logic                            start_frame,      // a decision starts a read
     input logic [      7:0]                read_index,
@@ -87,6 +89,24 @@ module cfec_deskew_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       started && !synced_before && !pending_before |-> !resync_pending)
   else $error("resynchronization request taken while not synchronized");
+
+  // SEARCH AFTER A RESYNCHRONIZATION
+  logic start_seen;  // a start written since the last frame boundary
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_seen <= 1'b0;
+    end else if (frame_boundary) begin
+      start_seen <= start_write;
+    end else if (tick && start_write) begin
+      start_seen <= 1'b1;
+    end
+  end
+
+  a_search_from_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && synced |-> search_found == start_seen)
+  else $error("search found %0b, start since the boundary %0b", search_found, start_seen);
 
   // READS
   // A frame starts only after the one before it has been read completely
@@ -188,6 +208,8 @@ bind cfec_deskew cfec_deskew_checker u_checker (
     .tick           (tick),
     .line_valid     (line_valid),
     .lane_write     (|(start_write | data_write)),
+    .start_write    (|start_write),
+    .search_found   (u_read.search_found),
     .reading        (u_read.reading),
     .start_frame    (u_read.tick && u_read.s3_valid && !u_read.resync_now),
     .read_index     (8'(u_read.read_index)),

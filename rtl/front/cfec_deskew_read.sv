@@ -189,7 +189,9 @@ module cfec_deskew_read
   logic target_started;
   logic [7:0] distance_now;
   logic [COUNTDOWN_W-1:0] delay;
-  logic search_found;  // a start has been seen since this frame's read time
+  logic search_restart;  // boundary clock, where the search starts again
+  logic search_kept;
+  logic search_found;  // a start has been seen since the last boundary
   logic search_found_next;
 
   always_comb begin
@@ -205,7 +207,9 @@ module cfec_deskew_read
   end
 
   assign distance_now = target_started ? '0 : last_distance + 1'b1;
-  assign search_found_next = any_start || (search_found && position != '0);
+  assign search_restart = frame_boundary && (state == RUN || state == DELAY);
+  assign search_kept = search_found && !search_restart;
+  assign search_found_next = any_start || search_kept;
   assign delay = COUNTDOWN_W'(live_frame) + COUNTDOWN_W'(live_margin) - COUNTDOWN_W'(distance_now);
 
   // TIMER
@@ -256,20 +260,6 @@ module cfec_deskew_read
           if (s0_valid) begin
             read_count <= read_count + 1'b1;
           end
-
-          // Every frame searches from its read time on, so that a
-          // resynchronization decided in the fifth clock has seen every start
-          // written since its boundary.
-          search_found <= search_found_next;
-          if (any_start && !(search_found && position != '0)) begin
-            target_count  <= first_count;
-            window_clocks <= 8'd1;
-            last_distance <= '0;
-          end else if (search_found) begin
-            last_distance <= distance_now;
-            window_clocks <= window_clocks + 1'b1;
-          end
-
           if (s3_valid && resync_now) begin
             state <= search_found_next ? WINDOW : HUNT;
           end else if (s3_valid) begin
@@ -280,6 +270,23 @@ module cfec_deskew_read
           end
         end
       endcase
+
+      // SEARCH AFTER A RESYNCHRONIZATION
+      // Every frame searches again from its boundary clock on, the boundary
+      // that ends the delay included, so that a resynchronization, which
+      // acts four valid clocks after the read time, has seen every start
+      // written since that boundary.
+      if (state == RUN || search_restart) begin
+        search_found <= search_found_next;
+        if (any_start && !search_kept) begin
+          target_count  <= first_count;
+          window_clocks <= 8'd1;
+          last_distance <= '0;
+        end else if (search_kept) begin
+          last_distance <= distance_now;
+          window_clocks <= window_clocks + 1'b1;
+        end
+      end
     end
   end
 

@@ -158,8 +158,13 @@ module cfec_deskew_tb;
   bit model_first;
   int model_lost;
   bit model_pending;
+  int model_synced_from;  // first valid clock whose request a synchronized read side takes
+  bit decision_open;
+  bit decision_rules;
+  bit decision_served;
+  read_frame_t decision_frame;
   int model_resync_at;  // valid clock at which a decided resync takes effect
-  bit model_found;  // a start seen since the read time of the frame being decided
+  bit model_found;  // a start seen since the last frame boundary
   bit [CORES-1:0] model_overflow_state;
   int model_resyncs;
   int model_overflows;
@@ -307,19 +312,48 @@ module cfec_deskew_tb;
           "decide %0d frame %0h: known %p servable %p far %p lead %p late %0b lag %0b lost %0b",
           now, model_read_count, known, servable, far, lead, rule_late, rule_lag, rule_lost);
     end
-    if (rule_late || rule_lag || rule_lost || model_pending) begin
+    frame.read_time = now;
+    decision_open   = 1'b1;
+    decision_rules  = rule_late || rule_lag || rule_lost;
+    decision_served = any_served;
+    decision_frame  = frame;
+  endtask
+
+  // A request taken up to the decision clock, three valid clocks after the
+  // read time, joins the decision. The request driven with a valid clock is
+  // taken in the clock of the valid clock before it.
+  task automatic close_decision();
+    decision_open = 1'b0;
+    if (decision_rules || model_pending) begin
       model_resyncs++;
       model_pending = 1'b0;
       model_lost = 0;
-      model_resync_at = now + DECISION_CLOCKS;
+      model_resync_at = decision_frame.read_time + DECISION_CLOCKS;
     end else begin
-      model_lost = any_served ? 0 : (model_lost < 255 ? model_lost + 1 : 255);
-      frame.discontinuity = model_first;
-      frame.three_core = cfg.three_core;
-      frame.rel_threshold = cfg.rel_threshold;
-      frame.read_time = now;
+      model_lost = decision_served ? 0 : (model_lost < 255 ? model_lost + 1 : 255);
+      decision_frame.discontinuity = model_first;
+      decision_frame.three_core = cfg.three_core;
+      decision_frame.rel_threshold = cfg.rel_threshold;
       model_first = 1'b0;
-      expected_frames.push_back(frame);
+      expected_frames.push_back(decision_frame);
+    end
+  endtask
+
+  // The search for the frame after a resynchronization starts again in every
+  // frame boundary clock and takes the first start from that clock on
+  task automatic model_search(input bit boundary, input bit any_start, input int first_count,
+                              input bit target_started);
+    if (boundary) model_found = 1'b0;
+    if (!model_found) begin
+      if (any_start) begin
+        model_found = 1'b1;
+        model_target = first_count;
+        model_window = 1;
+        model_distance = 0;
+      end
+    end else begin
+      model_distance = target_started ? 0 : model_distance + 1;
+      model_window++;
     end
   endtask
 
@@ -339,6 +373,8 @@ module cfec_deskew_tb;
         if (starting_count[lane] == model_target) target_started = 1'b1;
       end
     end
+
+    if (decision_open && now == decision_frame.read_time + DECISION_CLOCKS - 1) close_decision();
 
     // The search of a resynchronization covers the starts from its boundary on
     if (model_state == M_RUN && model_resync_at == now) begin
@@ -371,6 +407,8 @@ module cfec_deskew_tb;
           model_position = -1;
           model_read_count = (model_target + 1) & 32'hFFFF;
           model_first = 1'b1;
+          model_synced_from = now + 2;
+          model_search(1'b1, any_start, first_count, target_started);
         end else begin
           model_countdown--;
         end
@@ -379,21 +417,8 @@ module cfec_deskew_tb;
         if (model_position == 0) begin
           decide(now);
           model_read_count = (model_read_count + 1) & 32'hFFFF;
-          model_found = 1'b0;
         end
-        if (model_resync_at >= 0) begin
-          if (!model_found) begin
-            if (any_start) begin
-              model_found = 1'b1;
-              model_target = first_count;
-              model_window = 1;
-              model_distance = 0;
-            end
-          end else begin
-            model_distance = target_started ? 0 : model_distance + 1;
-            model_window++;
-          end
-        end
+        model_search(model_position == frame_clocks - 1, any_start, first_count, target_started);
       end
     endcase
   endtask
@@ -428,7 +453,9 @@ module cfec_deskew_tb;
     if (resync_times.size() > 0 && resync_times[0] == valid_clock) begin
       void'(resync_times.pop_front());
       cfg.resync_request = 1'b1;
-      if (model_state == M_RUN) model_pending = 1'b1;
+      if (model_state == M_RUN && model_resync_at < 0 && valid_clock >= model_synced_from) begin
+        model_pending = 1'b1;
+      end
     end else begin
       cfg.resync_request = 1'b0;
     end
@@ -758,6 +785,8 @@ module cfec_deskew_tb;
     model_first = 1'b0;
     model_lost = 0;
     model_pending = 1'b0;
+    model_synced_from = 0;
+    decision_open = 1'b0;
     model_resync_at = -1;
     model_found = 1'b0;
     model_overflow_state = '0;
@@ -812,6 +841,45 @@ module cfec_deskew_tb;
     $display("%s %s: %0d frames, %0d resyncs, %0d overflows",
              errors == errors_before ? "ok  " : "FAIL", name, expected_frames.size(),
              model_resyncs, model_overflows);
+  endtask
+
+  // COUNTS AFTER A GAP
+  // A resynchronization loses only the frame that decided it, so the first
+  // frame after every gap is two counts above the last frame read before it
+  task automatic check_gaps(input int first_count, input int gaps, input int resyncs);
+    int seen;
+    seen = 0;
+    foreach (expected_frames[index]) begin
+      run_t run;
+      int   want;
+      run = expected_frames[index].run[0];
+      if (index == 0) begin
+        want = first_count & 32'hFFFF;
+      end else if (expected_frames[index].discontinuity) begin
+        seen++;
+        want = expected_frames[index-1].run[0] == null ? -1
+            : (expected_frames[index-1].run[0].count + 2) & 32'hFFFF;
+      end else begin
+        continue;
+      end
+      if (run == null || run.count != want) begin
+        fail($sformatf(
+             "frame %0d after a gap holds count %0h, expected %0h",
+             index,
+             run == null ? -1 : run.count,
+             want
+             ));
+      end
+    end
+    if (seen != gaps || model_resyncs != resyncs) begin
+      fail($sformatf(
+           "%0d gaps after a read and %0d resyncs, expected %0d and %0d",
+           seen,
+           model_resyncs,
+           gaps,
+           resyncs
+           ));
+    end
   endtask
 
   // CORE STOPPED AT A BOUNDARY
@@ -999,6 +1067,16 @@ module cfec_deskew_tb;
     resync_times = '{FRAME_OFFSET + 6 * FRAME_4 + 40, FRAME_OFFSET + 12 * FRAME_4 + 50};
     run_clocks(FRAME_OFFSET + 20 * FRAME_4);
     finish_scenario("resync requests", 1'b1);
+
+    // READ_MARGIN 1 at zero skew puts every frame start in the boundary
+    // clock. Software resynchronizes at the first frame after synchronizing
+    // and again in mid-traffic.
+    start_scenario(MOD_QPSK, 4'b1111, 1, 4, 0);
+    lock_all(FRAME_OFFSET - 50, 0);
+    resync_times = '{FRAME_OFFSET + FRAME_4 + 2, FRAME_OFFSET + 6 * FRAME_4 + 40};
+    run_clocks(FRAME_OFFSET + 14 * FRAME_4);
+    check_gaps(count_base + 2, 1, 2);
+    finish_scenario("resync with starts in the boundary clock", 1'b1);
 
     // The latest lane relocks much earlier, so the lag rule restores latency
     start_scenario(MOD_16QAM, 4'b1111, 4, 4, 0);
