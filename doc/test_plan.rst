@@ -216,11 +216,12 @@ late at the limit, a slip of the latest lane at the limit with rejoins at the
 old and at an earlier skew, swapped and duplicate IDs, all lanes lost,
 software requests, the latency-bound rule, three cores, gaps in the line, a
 reset in traffic, and a core stopped by an apply at a frame boundary with 0,
-1, 2 or 9 idle clocks before the read time. A directed scenario checks
+1, 2 or 9 idle clocks before the read time. Two directed scenarios check
 counts worked out by hand. With ``READ_MARGIN`` at 1 and zero skew every
 frame start falls in the boundary clock, and software requests at the first
 frame after synchronizing and in mid-traffic must each lose only the frame
-that decided them. Every output clock must carry
+that decided them. One lane whose markers announce one count ahead for three
+frames must count two skew overflows. Every output clock must carry
 the frame's ``REL_THR``, which cycles through its four values by scenario.
 With ``+random_threshold`` (``deskew_threshold_n128``) it is drawn instead,
 which moves the random stream of every later scenario. The latency of a
@@ -253,6 +254,10 @@ the line stops leaves in the idle clocks.
        decision, the boundary that ends the delay included
      - ``deskew_n32``, ``deskew_n128``
      - ``c_search_boundary_start``
+   * - a lane whose counts jumped takes no part in the late-lane rule or the
+       overflow until it has written the start of the frame just read
+     - ``deskew_n32``, ``deskew_n128``
+     - ``c_lane_missed_last_start``
    * - swapped cores, duplicate ID alarm, substituted lane
      - ``deskew_n32``, ``deskew_n128``
      - ``c_lane_remapped``, ``c_id_alarm``, ``c_lane_substituted``

@@ -33,7 +33,13 @@ module cfec_cover_deskew
     input logic                          out_valid,
     input logic                          search_restart,
     input logic                          any_start,
-    input logic                          resync_act
+    input logic                          resync_act,
+    input logic                          frame_tick,
+    input logic        [ CORES-1:0]      locked,
+    input logic        [ CORES-1:0]      previous_valid,
+    input logic                          lead_valid,
+    input logic        [ CORES-1:0]      known,
+    input logic        [ CORES-1:0]      far
 );
 
   logic rules;
@@ -62,6 +68,17 @@ module cfec_cover_deskew
       boundary_taken <= 1'b0;
     end else if (search_restart) begin
       boundary_taken <= any_start;
+    end
+  end
+
+  // Lanes with two starts in their lock at the read time
+  logic [CORES-1:0] two_starts;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      two_starts <= '0;
+    end else if (frame_tick) begin
+      two_starts <= locked & previous_valid;
     end
   end
 
@@ -114,9 +131,12 @@ module cfec_cover_deskew
   c_report_after_frame :
   cover property (@(posedge clk) rst_n && out_resync && !out_valid);
 
-  // RESYNCHRONIZATION SEARCH
+  // RESYNCHRONIZATION SEARCH AND LATE-LANE PARTICIPATION
   c_search_boundary_start :
   cover property (@(posedge clk) rst_n && resync_act && boundary_taken);
+
+  c_lane_missed_last_start :
+  cover property (@(posedge clk) rst_n && tick && lead_valid && |(two_starts & ~known & ~far));
 
 endmodule
 
@@ -150,5 +170,11 @@ bind cfec_deskew cfec_cover_deskew u_cover (
     .out_valid      (out.valid),
     .search_restart (u_read.search_restart),
     .any_start      (u_read.any_start),
-    .resync_act     (u_read.tick && u_read.leaving)
+    .resync_act     (u_read.tick && u_read.leaving),
+    .frame_tick     (u_read.frame_tick),
+    .locked         (locked),
+    .previous_valid (previous_valid),
+    .lead_valid     (u_read.s1_valid),
+    .known          (u_read.s1_known),
+    .far            (u_read.s1_far)
 );

@@ -11,6 +11,8 @@ module cfec_deskew_checker
     input logic                            lane_write,       // any lane writes its buffer
     input logic                            start_write,      // any lane writes a frame start
     input logic                            search_found,
+    input logic [CORES-1:0]                previous_valid,
+    input logic [CORES-1:0]                earlier_valid,
     input logic                            reading,
     input logic                            start_frame,      // a decision starts a read
     input logic [      7:0]                read_index,
@@ -107,6 +109,14 @@ module cfec_deskew_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       started && synced |-> search_found == start_seen)
   else $error("search found %0b, start since the boundary %0b", search_found, start_seen);
+
+  // The history of starts since lock fills in order and empties at once
+  for (genvar lane = 0; lane < CORES; lane++) begin : g_history
+    a_history_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        started && earlier_valid[lane] |-> previous_valid[lane])
+    else $error("lane %0d keeps a third start without a second", lane);
+  end
 
   // READS
   // A frame starts only after the one before it has been read completely
@@ -210,6 +220,8 @@ bind cfec_deskew cfec_deskew_checker u_checker (
     .lane_write     (|(start_write | data_write)),
     .start_write    (|start_write),
     .search_found   (u_read.search_found),
+    .previous_valid (previous_valid),
+    .earlier_valid  (u_read.earlier_valid),
     .reading        (u_read.reading),
     .start_frame    (u_read.tick && u_read.s3_valid && !u_read.resync_now),
     .read_index     (8'(u_read.read_index)),

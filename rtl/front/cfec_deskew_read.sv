@@ -331,19 +331,35 @@ module cfec_deskew_read
   assign frame_tick = tick && state == RUN && position == '0;
 
   // STARTS SINCE LOCK
-  // The spread, the late rule and the overflow look at the frame just read,
-  // so a lane takes part only once it has written that frame's start in its
-  // current lock. The starts it has written since locking tell whether the
-  // start one frame behind the read count is among them.
-  logic [CORES-1:0][1:0] lock_starts;
+  // A lane takes part in the spread, the late rule and the overflow only once
+  // it has written the start of the frame just read in its current lock. Its
+  // last three starts hold that start whenever its newest start is within a
+  // frame of the read count and its counts run on, so a third count is kept
+  // beside the lane's newest and previous ones.
+  logic [CORES-1:0] earlier_valid;
+  logic [CORES-1:0][15:0] earlier_count;
+  logic [15:0] last_count;  // frame just read
+  logic [CORES-1:0] wrote_last;
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < CORES; lane++) begin
       if (!rst_n || !locked[lane]) begin
-        lock_starts[lane] <= '0;
-      end else if (start_write[lane] && lock_starts[lane] != 2'd3) begin
-        lock_starts[lane] <= lock_starts[lane] + 2'd1;
+        earlier_valid[lane] <= 1'b0;
+        earlier_count[lane] <= '0;
+      end else if (start_write[lane]) begin
+        earlier_valid[lane] <= previous_valid[lane];
+        earlier_count[lane] <= previous_count[lane];
       end
+    end
+  end
+
+  assign last_count = read_count - 1'b1;
+
+  always_comb begin
+    for (int lane = 0; lane < CORES; lane++) begin
+      wrote_last[lane] = (newest_valid[lane] && newest_count[lane] == last_count)
+          || (previous_valid[lane] && previous_count[lane] == last_count)
+          || (earlier_valid[lane] && earlier_count[lane] == last_count);
     end
   end
 
@@ -404,14 +420,10 @@ module cfec_deskew_read
           logic hit_newest;
           logic hit_previous;
           logic [15:0] difference;
-          logic wrote_last;
-          hit_newest = newest_valid[lane] && newest_count[lane] == read_count;
+          hit_newest   = newest_valid[lane] && newest_count[lane] == read_count;
           hit_previous = previous_valid[lane] && previous_count[lane] == read_count;
-          difference = read_count - newest_count[lane];
-          wrote_last   = (difference == 16'd1 && lock_starts[lane] != 2'd0)
-              || (difference == 16'd0 && lock_starts[lane] >= 2'd2)
-              || (difference == 16'hFFFF && lock_starts[lane] == 2'd3);
-          s0_known[lane] <= locked[lane] && newest_valid[lane] && wrote_last;
+          difference   = read_count - newest_count[lane];
+          s0_known[lane] <= locked[lane] && wrote_last[lane];
           s0_locked[lane] <= locked[lane];
           s0_hit[lane] <= hit_newest || hit_previous;
           s0_same[lane] <= difference == 16'd0;

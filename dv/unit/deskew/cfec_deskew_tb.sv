@@ -85,6 +85,8 @@ module cfec_deskew_tb;
   int lost_limit;
   int gap_percent;
   int count_base;
+  int jump_from[CORES];  // first frame whose marker announces one count ahead
+  int jump_frames[CORES];
 
   int skew[CORES];
   int source_core[CORES];  // transmitted core carried by the physical lane
@@ -113,9 +115,14 @@ module cfec_deskew_tb;
     bit open;
   endclass
 
+  // Frame counts of every start a lane wrote since it locked
+  class count_set_t;
+    bit counts[int];
+  endclass
+
   run_t newest[CORES];
   run_t previous[CORES];
-  int lock_starts[CORES];  // starts written since the lane locked, up to 3
+  count_set_t lock_counts[CORES];
 
   typedef struct {
     run_t run[CORES];  // null for a substituted logical lane
@@ -233,16 +240,10 @@ module cfec_deskew_tb;
     for (int lane = 0; lane < CORES; lane++) begin
       bit enabled_locked;
       enabled_locked = lane_locked[lane] && count_known[lane] && enable_before[lane];
-      // Only a lane that wrote the start one frame behind the read count in
-      // its current lock takes part in the spread, the late rule and the overflow
-      known[lane] = 1'b0;
-      if (enabled_locked && newest[lane] != null) begin
-        int behind;
-        behind = (model_read_count - newest[lane].count) & 32'hFFFF;
-        known[lane] = (behind == 1 && lock_starts[lane] >= 1)
-            || (behind == 0 && lock_starts[lane] >= 2)
-            || (behind == 32'hFFFF && lock_starts[lane] >= 3);
-      end
+      // Only a lane that wrote the start of the frame just read in its
+      // current lock takes part in the spread, the late rule and the overflow
+      known[lane] = enabled_locked &&
+          lock_counts[lane].counts.exists((model_read_count - 1) & 32'hFFFF);
       hit[lane] = null;
       if (newest[lane] != null && newest[lane].count == model_read_count) hit[lane] = newest[lane];
       else if (previous[lane] != null && previous[lane].count == model_read_count)
@@ -431,6 +432,13 @@ module cfec_deskew_tb;
   endtask
 
   // LANE DRIVER
+  // A marker of a jump frame passes its check with the count one ahead
+  function automatic int announced_count(input int lane, input int frame);
+    int jump;
+    jump = frame >= jump_from[lane] && frame < jump_from[lane] + jump_frames[lane] ? 1 : 0;
+    return (frame + count_base + jump) & 32'hFFFF;
+  endfunction
+
   task automatic apply_lock_events();
     while (lock_event_time.size() > 0 && lock_event_time[0] <= valid_clock) begin
       int lane;
@@ -476,11 +484,11 @@ module cfec_deskew_tb;
         count_known[lane] = 1'b1;
       end
       starting[lane] = emit && position == 0 && enabled && count_known[lane];
-      starting_count[lane] = (frame + count_base) & 32'hFFFF;
+      starting_count[lane] = announced_count(lane, frame);
       writing[lane] = emit && enabled && count_known[lane];
       lanes_valid[lane] = emit;
       lanes_start[lane] = emit && position == 0;
-      lanes_count[lane] = 16'((frame + count_base) & 32'hFFFF);
+      lanes_count[lane] = 16'(announced_count(lane, frame));
       lanes_erased[lane] = emit && erased_clock(source_core[lane], frame, position);
       for (int bit_index = 0; bit_index < CORE_BITS; bit_index++) begin
         lanes_soft[lane][bit_index] = emit ?
@@ -513,16 +521,16 @@ module cfec_deskew_tb;
         run.open = 1'b1;
         if (newest[lane] != null) newest[lane].open = 1'b0;
         previous[lane] = newest[lane];
-        newest[lane]   = run;
-        if (lock_starts[lane] < 3) lock_starts[lane]++;
+        newest[lane] = run;
+        lock_counts[lane].counts[run.count] = 1'b1;
       end else if (writing[lane] && newest[lane] != null && newest[lane].open) begin
         newest[lane].written++;
       end
       if (!locked_enabled) begin
         if (newest[lane] != null) newest[lane].open = 1'b0;
-        newest[lane] = null;
+        newest[lane]   = null;
         previous[lane] = null;
-        lock_starts[lane] = 0;
+        lock_counts[lane].counts.delete();
       end
       id_valid_before[lane] = lanes_id_valid[lane] && locked_enabled && cfg.core_enable[lane];
       id_before[lane] = reported_id[lane];
@@ -762,7 +770,9 @@ module cfec_deskew_tb;
       count_delay[lane] = 0;
       newest[lane] = null;
       previous[lane] = null;
-      lock_starts[lane] = 0;
+      lock_counts[lane] = new();
+      jump_from[lane] = 0;
+      jump_frames[lane] = 0;
       id_valid_before[lane] = 1'b0;
       id_before[lane] = 0;
       stop_until[lane] = -1;
@@ -1077,6 +1087,24 @@ module cfec_deskew_tb;
     run_clocks(FRAME_OFFSET + 14 * FRAME_4);
     check_gaps(count_base + 2, 1, 2);
     finish_scenario("resync with starts in the boundary clock", 1'b1);
+
+    // One lane's markers announce one count ahead for three frames. It takes
+    // no part in the decision whose frame just read it never started, so its
+    // overflow ends there and counts again at the next frame.
+    start_scenario(MOD_QPSK, 4'b1111, 4, 4, 0);
+    skew = '{0, 1, 2, 3};
+    lock_all(FRAME_OFFSET - 100, 0);
+    jump_from[1]   = 6;
+    jump_frames[1] = 3;
+    run_clocks(FRAME_OFFSET + 14 * FRAME_4);
+    if (model_overflows != 2 || model_resyncs != 0) begin
+      fail($sformatf(
+           "count jump: %0d overflows and %0d resyncs, expected 2 and 0",
+           model_overflows,
+           model_resyncs
+           ));
+    end
+    finish_scenario("marker counts one ahead", 1'b1);
 
     // The latest lane relocks much earlier, so the lag rule restores latency
     start_scenario(MOD_16QAM, 4'b1111, 4, 4, 0);
