@@ -85,6 +85,8 @@ module cfec_deskew_tb;
   int lost_limit;
   int gap_percent;
   int count_base;
+  int jump_from[CORES];  // first frame whose marker announces one count ahead
+  int jump_frames[CORES];
 
   int skew[CORES];
   int source_core[CORES];  // transmitted core carried by the physical lane
@@ -113,9 +115,14 @@ module cfec_deskew_tb;
     bit open;
   endclass
 
+  // Frame counts of every start a lane wrote since it locked
+  class count_set_t;
+    bit counts[int];
+  endclass
+
   run_t newest[CORES];
   run_t previous[CORES];
-  int lock_starts[CORES];  // starts written since the lane locked, up to 3
+  count_set_t lock_counts[CORES];
 
   typedef struct {
     run_t run[CORES];  // null for a substituted logical lane
@@ -158,8 +165,13 @@ module cfec_deskew_tb;
   bit model_first;
   int model_lost;
   bit model_pending;
+  int model_synced_from;  // first valid clock whose request a synchronized read side takes
+  bit decision_open;
+  bit decision_rules;
+  bit decision_served;
+  read_frame_t decision_frame;
   int model_resync_at;  // valid clock at which a decided resync takes effect
-  bit model_found;  // a start seen since the read time of the frame being decided
+  bit model_found;  // a start seen since the last frame boundary
   bit [CORES-1:0] model_overflow_state;
   int model_resyncs;
   int model_overflows;
@@ -228,16 +240,10 @@ module cfec_deskew_tb;
     for (int lane = 0; lane < CORES; lane++) begin
       bit enabled_locked;
       enabled_locked = lane_locked[lane] && count_known[lane] && enable_before[lane];
-      // Only a lane that wrote the start one frame behind the read count in
-      // its current lock takes part in the spread, the late rule and the overflow
-      known[lane] = 1'b0;
-      if (enabled_locked && newest[lane] != null) begin
-        int behind;
-        behind = (model_read_count - newest[lane].count) & 32'hFFFF;
-        known[lane] = (behind == 1 && lock_starts[lane] >= 1)
-            || (behind == 0 && lock_starts[lane] >= 2)
-            || (behind == 32'hFFFF && lock_starts[lane] >= 3);
-      end
+      // Only a lane that wrote the start of the frame just read in its
+      // current lock takes part in the spread, the late rule and the overflow
+      known[lane] = enabled_locked &&
+          lock_counts[lane].counts.exists((model_read_count - 1) & 32'hFFFF);
       hit[lane] = null;
       if (newest[lane] != null && newest[lane].count == model_read_count) hit[lane] = newest[lane];
       else if (previous[lane] != null && previous[lane].count == model_read_count)
@@ -307,19 +313,48 @@ module cfec_deskew_tb;
           "decide %0d frame %0h: known %p servable %p far %p lead %p late %0b lag %0b lost %0b",
           now, model_read_count, known, servable, far, lead, rule_late, rule_lag, rule_lost);
     end
-    if (rule_late || rule_lag || rule_lost || model_pending) begin
+    frame.read_time = now;
+    decision_open   = 1'b1;
+    decision_rules  = rule_late || rule_lag || rule_lost;
+    decision_served = any_served;
+    decision_frame  = frame;
+  endtask
+
+  // A request taken up to the decision clock, three valid clocks after the
+  // read time, joins the decision. The request driven with a valid clock is
+  // taken in the clock of the valid clock before it.
+  task automatic close_decision();
+    decision_open = 1'b0;
+    if (decision_rules || model_pending) begin
       model_resyncs++;
       model_pending = 1'b0;
       model_lost = 0;
-      model_resync_at = now + DECISION_CLOCKS;
+      model_resync_at = decision_frame.read_time + DECISION_CLOCKS;
     end else begin
-      model_lost = any_served ? 0 : (model_lost < 255 ? model_lost + 1 : 255);
-      frame.discontinuity = model_first;
-      frame.three_core = cfg.three_core;
-      frame.rel_threshold = cfg.rel_threshold;
-      frame.read_time = now;
+      model_lost = decision_served ? 0 : (model_lost < 255 ? model_lost + 1 : 255);
+      decision_frame.discontinuity = model_first;
+      decision_frame.three_core = cfg.three_core;
+      decision_frame.rel_threshold = cfg.rel_threshold;
       model_first = 1'b0;
-      expected_frames.push_back(frame);
+      expected_frames.push_back(decision_frame);
+    end
+  endtask
+
+  // The search for the frame after a resynchronization starts again in every
+  // frame boundary clock and takes the first start from that clock on
+  task automatic model_search(input bit boundary, input bit any_start, input int first_count,
+                              input bit target_started);
+    if (boundary) model_found = 1'b0;
+    if (!model_found) begin
+      if (any_start) begin
+        model_found = 1'b1;
+        model_target = first_count;
+        model_window = 1;
+        model_distance = 0;
+      end
+    end else begin
+      model_distance = target_started ? 0 : model_distance + 1;
+      model_window++;
     end
   endtask
 
@@ -339,6 +374,8 @@ module cfec_deskew_tb;
         if (starting_count[lane] == model_target) target_started = 1'b1;
       end
     end
+
+    if (decision_open && now == decision_frame.read_time + DECISION_CLOCKS - 1) close_decision();
 
     // The search of a resynchronization covers the starts from its boundary on
     if (model_state == M_RUN && model_resync_at == now) begin
@@ -371,6 +408,8 @@ module cfec_deskew_tb;
           model_position = -1;
           model_read_count = (model_target + 1) & 32'hFFFF;
           model_first = 1'b1;
+          model_synced_from = now + 2;
+          model_search(1'b1, any_start, first_count, target_started);
         end else begin
           model_countdown--;
         end
@@ -379,21 +418,8 @@ module cfec_deskew_tb;
         if (model_position == 0) begin
           decide(now);
           model_read_count = (model_read_count + 1) & 32'hFFFF;
-          model_found = 1'b0;
         end
-        if (model_resync_at >= 0) begin
-          if (!model_found) begin
-            if (any_start) begin
-              model_found = 1'b1;
-              model_target = first_count;
-              model_window = 1;
-              model_distance = 0;
-            end
-          end else begin
-            model_distance = target_started ? 0 : model_distance + 1;
-            model_window++;
-          end
-        end
+        model_search(model_position == frame_clocks - 1, any_start, first_count, target_started);
       end
     endcase
   endtask
@@ -406,6 +432,13 @@ module cfec_deskew_tb;
   endtask
 
   // LANE DRIVER
+  // A marker of a jump frame passes its check with the count one ahead
+  function automatic int announced_count(input int lane, input int frame);
+    int jump;
+    jump = frame >= jump_from[lane] && frame < jump_from[lane] + jump_frames[lane] ? 1 : 0;
+    return (frame + count_base + jump) & 32'hFFFF;
+  endfunction
+
   task automatic apply_lock_events();
     while (lock_event_time.size() > 0 && lock_event_time[0] <= valid_clock) begin
       int lane;
@@ -428,7 +461,9 @@ module cfec_deskew_tb;
     if (resync_times.size() > 0 && resync_times[0] == valid_clock) begin
       void'(resync_times.pop_front());
       cfg.resync_request = 1'b1;
-      if (model_state == M_RUN) model_pending = 1'b1;
+      if (model_state == M_RUN && model_resync_at < 0 && valid_clock >= model_synced_from) begin
+        model_pending = 1'b1;
+      end
     end else begin
       cfg.resync_request = 1'b0;
     end
@@ -449,11 +484,11 @@ module cfec_deskew_tb;
         count_known[lane] = 1'b1;
       end
       starting[lane] = emit && position == 0 && enabled && count_known[lane];
-      starting_count[lane] = (frame + count_base) & 32'hFFFF;
+      starting_count[lane] = announced_count(lane, frame);
       writing[lane] = emit && enabled && count_known[lane];
       lanes_valid[lane] = emit;
       lanes_start[lane] = emit && position == 0;
-      lanes_count[lane] = 16'((frame + count_base) & 32'hFFFF);
+      lanes_count[lane] = 16'(announced_count(lane, frame));
       lanes_erased[lane] = emit && erased_clock(source_core[lane], frame, position);
       for (int bit_index = 0; bit_index < CORE_BITS; bit_index++) begin
         lanes_soft[lane][bit_index] = emit ?
@@ -486,16 +521,16 @@ module cfec_deskew_tb;
         run.open = 1'b1;
         if (newest[lane] != null) newest[lane].open = 1'b0;
         previous[lane] = newest[lane];
-        newest[lane]   = run;
-        if (lock_starts[lane] < 3) lock_starts[lane]++;
+        newest[lane] = run;
+        lock_counts[lane].counts[run.count] = 1'b1;
       end else if (writing[lane] && newest[lane] != null && newest[lane].open) begin
         newest[lane].written++;
       end
       if (!locked_enabled) begin
         if (newest[lane] != null) newest[lane].open = 1'b0;
-        newest[lane] = null;
+        newest[lane]   = null;
         previous[lane] = null;
-        lock_starts[lane] = 0;
+        lock_counts[lane].counts.delete();
       end
       id_valid_before[lane] = lanes_id_valid[lane] && locked_enabled && cfg.core_enable[lane];
       id_before[lane] = reported_id[lane];
@@ -735,7 +770,9 @@ module cfec_deskew_tb;
       count_delay[lane] = 0;
       newest[lane] = null;
       previous[lane] = null;
-      lock_starts[lane] = 0;
+      lock_counts[lane] = new();
+      jump_from[lane] = 0;
+      jump_frames[lane] = 0;
       id_valid_before[lane] = 1'b0;
       id_before[lane] = 0;
       stop_until[lane] = -1;
@@ -758,6 +795,8 @@ module cfec_deskew_tb;
     model_first = 1'b0;
     model_lost = 0;
     model_pending = 1'b0;
+    model_synced_from = 0;
+    decision_open = 1'b0;
     model_resync_at = -1;
     model_found = 1'b0;
     model_overflow_state = '0;
@@ -812,6 +851,45 @@ module cfec_deskew_tb;
     $display("%s %s: %0d frames, %0d resyncs, %0d overflows",
              errors == errors_before ? "ok  " : "FAIL", name, expected_frames.size(),
              model_resyncs, model_overflows);
+  endtask
+
+  // COUNTS AFTER A GAP
+  // A resynchronization loses only the frame that decided it, so the first
+  // frame after every gap is two counts above the last frame read before it
+  task automatic check_gaps(input int first_count, input int gaps, input int resyncs);
+    int seen;
+    seen = 0;
+    foreach (expected_frames[index]) begin
+      run_t run;
+      int   want;
+      run = expected_frames[index].run[0];
+      if (index == 0) begin
+        want = first_count & 32'hFFFF;
+      end else if (expected_frames[index].discontinuity) begin
+        seen++;
+        want = expected_frames[index-1].run[0] == null ? -1
+            : (expected_frames[index-1].run[0].count + 2) & 32'hFFFF;
+      end else begin
+        continue;
+      end
+      if (run == null || run.count != want) begin
+        fail($sformatf(
+             "frame %0d after a gap holds count %0h, expected %0h",
+             index,
+             run == null ? -1 : run.count,
+             want
+             ));
+      end
+    end
+    if (seen != gaps || model_resyncs != resyncs) begin
+      fail($sformatf(
+           "%0d gaps after a read and %0d resyncs, expected %0d and %0d",
+           seen,
+           model_resyncs,
+           gaps,
+           resyncs
+           ));
+    end
   endtask
 
   // CORE STOPPED AT A BOUNDARY
@@ -999,6 +1077,34 @@ module cfec_deskew_tb;
     resync_times = '{FRAME_OFFSET + 6 * FRAME_4 + 40, FRAME_OFFSET + 12 * FRAME_4 + 50};
     run_clocks(FRAME_OFFSET + 20 * FRAME_4);
     finish_scenario("resync requests", 1'b1);
+
+    // READ_MARGIN 1 at zero skew puts every frame start in the boundary
+    // clock. Software resynchronizes at the first frame after synchronizing
+    // and again in mid-traffic.
+    start_scenario(MOD_QPSK, 4'b1111, 1, 4, 0);
+    lock_all(FRAME_OFFSET - 50, 0);
+    resync_times = '{FRAME_OFFSET + FRAME_4 + 2, FRAME_OFFSET + 6 * FRAME_4 + 40};
+    run_clocks(FRAME_OFFSET + 14 * FRAME_4);
+    check_gaps(count_base + 2, 1, 2);
+    finish_scenario("resync with starts in the boundary clock", 1'b1);
+
+    // One lane's markers announce one count ahead for three frames. It takes
+    // no part in the decision whose frame just read it never started, so its
+    // overflow ends there and counts again at the next frame.
+    start_scenario(MOD_QPSK, 4'b1111, 4, 4, 0);
+    skew = '{0, 1, 2, 3};
+    lock_all(FRAME_OFFSET - 100, 0);
+    jump_from[1]   = 6;
+    jump_frames[1] = 3;
+    run_clocks(FRAME_OFFSET + 14 * FRAME_4);
+    if (model_overflows != 2 || model_resyncs != 0) begin
+      fail($sformatf(
+           "count jump: %0d overflows and %0d resyncs, expected 2 and 0",
+           model_overflows,
+           model_resyncs
+           ));
+    end
+    finish_scenario("marker counts one ahead", 1'b1);
 
     // The latest lane relocks much earlier, so the lag rule restores latency
     start_scenario(MOD_16QAM, 4'b1111, 4, 4, 0);
