@@ -833,7 +833,9 @@ The deskew counts time in valid clocks. These rules fix the edges:
   R. Whether the lane is in time is judged on its start of R alone.
 - A lane takes part in the spread, the late-lane rule and the overflow only
   when it has written, since it last locked, the frame start of the frame
-  just read (R-1). A lane that relocks therefore joins
+  just read (R-1). That start is looked for among the lane's three newest
+  frame starts in its current lock, which hold it whenever the lane's newest
+  start is of frame R-1, R or R+1 and its counts run on. A lane that relocks therefore joins
   these rules at the boundary after its first frame start, and that frame is
   read with the lane substituted if it is not in time.
 - The lag rule applies only when every enabled lane is in time and mapped.
