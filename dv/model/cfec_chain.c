@@ -584,7 +584,10 @@ static void start_search(cfec_chain_t *chain, int cause) {
   chain->read_state = CFEC_READ_SEARCH;
   chain->first_read_entry = -1;
   chain->epoch++;
-  chain->search_from = chain->valid_clock;
+
+  /* The read side passed the boundary clock before deciding, and a start
+     written there belongs to the search */
+  chain->search_from = chain->valid_clock - 1;
   chain->discontinuity_pending = 1;
   chain->lost_run = 0;
   chain->resync_request = 0;
@@ -700,32 +703,40 @@ static void frame_boundary(cfec_chain_t *chain) {
   load_at_boundary(chain);
 }
 
-/* Frame starts written in this valid clock drive the synchronization */
-static void synchronize(cfec_chain_t *chain) {
-  long now = chain->valid_clock;
+/* Frame starts written in one valid clock */
+static void take_starts(cfec_chain_t *chain, long clock) {
   int limit = cfec_skew_limit(&chain->config);
 
   for (int p = 0; p < CFEC_CORES; p++) {
     const cfec_aligner_t *aligner = &chain->aligner[p];
-    int epoch = read_epoch(aligner, now + 1);
+    int epoch = read_epoch(aligner, clock + 1);
     if (!lane_enabled(chain, p) || epoch < 0) continue;
     for (int k = aligner->frame_total - 1; k >= 0; k--) {
       const cfec_aligned_frame_t *frame = &aligner->frames[k];
       if (frame->lock_epoch > epoch) continue;
       if (frame->lock_epoch < epoch) break;
-      if (frame->data_clock >= 0 && frame->data_clock < now) break;
-      if (frame->data_clock != now || frame->frame_count < 0) continue;
-      if (chain->read_state == CFEC_READ_SEARCH && now >= chain->search_from) {
+      if (frame->data_clock >= 0 && frame->data_clock < clock) break;
+      if (frame->data_clock != clock || frame->frame_count < 0) continue;
+      if (chain->read_state == CFEC_READ_SEARCH) {
         chain->read_state = CFEC_READ_WAIT;
         chain->sync_frame = frame->frame_count;
-        chain->sync_first = now;
-        chain->sync_latest = now;
+        chain->sync_first = clock;
+        chain->sync_latest = clock;
       } else if (chain->read_state == CFEC_READ_WAIT && frame->frame_count == chain->sync_frame &&
-                 now - chain->sync_first <= limit) {
-        chain->sync_latest = now;
+                 clock - chain->sync_first <= limit) {
+        chain->sync_latest = clock;
       }
     }
   }
+}
+
+/* Frame starts written since the last call drive the synchronization */
+static void synchronize(cfec_chain_t *chain) {
+  long now = chain->valid_clock;
+  int limit = cfec_skew_limit(&chain->config);
+
+  for (long clock = chain->search_from; clock <= now; clock++) take_starts(chain, clock);
+  chain->search_from = now + 1;
 
   if (chain->read_state == CFEC_READ_WAIT && now - chain->sync_first >= limit) {
     int cores = cfec_config_cores(&chain->config);

@@ -80,7 +80,7 @@ typedef struct cfec_chain {
   /* Deskew read side, timed in valid clocks */
   int read_state;
   int epoch;
-  long search_from;
+  long search_from;             /* first valid clock the search has not looked at */
   int sync_frame;               /* frame F of a synchronization */
   long sync_first;              /* valid clock of the first start of F */
   long sync_latest;             /* latest start of F within the skew limit */
