@@ -548,6 +548,16 @@ counters at the end.
        at 1, and is still locked and late at the read time of that frame
      - ``top_qpsk_late_unlock_n32``
      -
+   * - ``CTRL.RESYNC`` with a read margin of 1 and no skew, so that every lane
+       writes data clock 0 of the frame decided in its boundary clock, and the
+       next frame must be the first after the gap
+     - ``top_qpsk_resync_boundary_n32``
+     -
+   * - the markers of one core announcing the frame count plus one, with their
+       check fields right, for three frames (six at N = 128), so that the core
+       sits out one decision between two skew overflows
+     - ``top_qpsk_count_jump_overflow_n32``, ``top_qpsk_count_jump_overflow_n128``
+     -
    * - a change to three cores and back to four under traffic, with every
        frame between the disturbances decoded, in QPSK and in 16QAM with
        swapped and skewed ports
@@ -673,6 +683,18 @@ the applies must each hold at least four such frames. With
 ``+expect_no_id_alarm`` the ``ID_ALARM`` interrupt source must still be clear
 at the end. Both are used by the cases that stop and start cores, because the
 model checks core IDs only when a synchronized read side decides a frame.
+
+Two case keys hold the read side to fixed numbers besides the model. With
+``expect_skew_overflows`` the testbench reads ``IRQ_RAW`` every 16 clocks and
+counts and clears every ``SKEW_OVERFLOW`` it sees, and that count,
+``SKEW_OVERFLOWS`` and the model's count must all equal the key. With
+``expect_after_gap`` the first frame that the sink takes from
+``resync_frame`` on, found from its first beat and the transmitted payload,
+must be the frame the key names, the frame before it must be
+``resync_frame`` - 1, and the model must put the discontinuity mark on the
+same frame. ``count_core``, ``count_first``, ``count_last`` and
+``count_offset`` add an offset to the frame count in the markers of one
+logical core over a span of transmitter frames, with the check field right.
 
 Other options make a case fail unless the event it was written for is seen.
 With ``+expect_unflagged_after=2`` the noiseless cases allow flagged beats only

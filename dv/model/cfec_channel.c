@@ -68,6 +68,7 @@ void cfec_case_defaults(cfec_case_t *spec) {
   spec->switch_frame = -1;
   spec->return_frame = -1;
   spec->spoil_core = -1;
+  spec->count_core = -1;
   spec->stall_frame = -1;
   spec->apply_frame = -1;
   spec->return_apply_frame = -1;
@@ -77,6 +78,8 @@ void cfec_case_defaults(cfec_case_t *spec) {
   spec->edge_offset_last = 4;
   spec->edge_apply_quant = 0x0832;
   spec->expect_resyncs_max = -1;
+  spec->expect_skew_overflows = -1;
+  spec->expect_after_gap = -1;
   spec->tready_low_clock = -1;
   spec->datapath_reset_clock = -1;
   spec->interface_reset_clock = -1;
@@ -400,6 +403,10 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     else if (!strcmp(key, "flip_bit")) errors += parse_flip(spec, value);
     else if (!strcmp(key, "spoil_first")) spec->spoil_first = number;
     else if (!strcmp(key, "spoil_last")) spec->spoil_last = number;
+    else if (!strcmp(key, "count_core")) spec->count_core = number;
+    else if (!strcmp(key, "count_first")) spec->count_first = number;
+    else if (!strcmp(key, "count_last")) spec->count_last = number;
+    else if (!strcmp(key, "count_offset")) spec->count_offset = number;
     else if (!strcmp(key, "apply_frame")) spec->apply_frame = number;
     else if (!strcmp(key, "apply_mode")) spec->apply_mode = number;
     else if (!strcmp(key, "apply_idle_clocks")) spec->apply_idle_clocks = number;
@@ -415,6 +422,8 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     else if (!strcmp(key, "expect_flagged")) spec->expect_flagged = number;
     else if (!strcmp(key, "expect_resyncs")) spec->expect_resyncs = number;
     else if (!strcmp(key, "expect_resyncs_max")) spec->expect_resyncs_max = number;
+    else if (!strcmp(key, "expect_skew_overflows")) spec->expect_skew_overflows = number;
+    else if (!strcmp(key, "expect_after_gap")) spec->expect_after_gap = number;
     else if (!strcmp(key, "mix")) mix = number;
     else if (!strcmp(key, "mix_resets")) spec->mix_resets = number;
     else if (!strcmp(key, "late_applies")) spec->late_applies = number;
@@ -567,7 +576,13 @@ static void generate_frame(cfec_channel_t *channel) {
     } else {
       put_overhead_word(symbols, CFEC_ALIGN_WORD);
     }
-    put_overhead_word(symbols + 16, cfec_marker_encode(core, modulation, cores == 3, f));
+
+    /* An offset count keeps its check field right */
+    int count = f;
+    if (core == spec->count_core && f >= spec->count_first && f <= spec->count_last) {
+      count += spec->count_offset;
+    }
+    put_overhead_word(symbols + 16, cfec_marker_encode(core, modulation, cores == 3, count));
 
     for (int d = 0; d < data_clocks; d++) {
       uint8_t *clock_symbols = symbols + overhead + d * per_clock;

@@ -80,6 +80,10 @@ typedef struct cfec_case {
   int spoil_core;              /* logical core whose alignment words are spoiled */
   int spoil_first;             /* first and last transmitter frame spoiled */
   int spoil_last;
+  int count_core;              /* logical core whose markers add count_offset to the frame count */
+  int count_first;             /* first and last transmitter frame offset */
+  int count_last;
+  int count_offset;
   int stall_frame;             /* transmitter frame and block with a 3 by 3 error grid */
   int stall_block;
   int flip_total;              /* chosen bit flips, one flip_bit line each */
@@ -112,6 +116,8 @@ typedef struct cfec_case {
   int expect_flagged;
   int expect_resyncs;
   int expect_resyncs_max;      /* -1 for no bound */
+  int expect_skew_overflows;   /* SKEW_OVERFLOWS and SKEW_OVERFLOW interrupts, -1 unchecked */
+  int expect_after_gap;        /* first frame at the sink after the resync gap, -1 unchecked */
   cfec_config_t config;
 } cfec_case_t;
 

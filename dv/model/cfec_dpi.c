@@ -96,6 +96,8 @@ long long cfec_dpi_case(const char *key) {
   if (!strcmp(key, "expect_flagged")) return dpi_case.expect_flagged;
   if (!strcmp(key, "expect_resyncs")) return dpi_case.expect_resyncs;
   if (!strcmp(key, "expect_resyncs_max")) return dpi_case.expect_resyncs_max;
+  if (!strcmp(key, "expect_skew_overflows")) return dpi_case.expect_skew_overflows;
+  if (!strcmp(key, "expect_after_gap")) return dpi_case.expect_after_gap;
   if (!strcmp(key, "cfg_mode")) {
     return config->modulation | (config->core_enable << 4) | (config->gate_enable << 8);
   }

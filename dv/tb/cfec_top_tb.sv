@@ -20,6 +20,7 @@ module cfec_top_tb;
   localparam logic [11:0] ADDR_CFG_QUANT = 12'h01C;
   localparam logic [11:0] ADDR_CFG_FAULT = 12'h020;
   localparam logic [11:0] ADDR_IRQ_RAW = 12'h080;
+  localparam logic [11:0] ADDR_IRQ_STATUS = 12'h088;
   localparam logic [11:0] ADDR_CORR_ONES = 12'h100;
   localparam logic [11:0] ADDR_CORR_ZEROS = 12'h120;
   localparam logic [11:0] ADDR_BLOCKS_DECODED = 12'h140;
@@ -817,14 +818,19 @@ module cfec_top_tb;
     end
   endtask
 
-  // Sticky interrupt sources, except OUT_TRUNCATED which the sink decides
+  // Sticky interrupt sources, except OUT_TRUNCATED which the sink decides and
+  // SKEW_OVERFLOW when the case clears it as it counts
+  int overflow_expected;  // expect_skew_overflows, -1 unchecked
+
   task automatic check_interrupts();
     logic [31:0] raw;
+    logic [31:0] mask;
     int expected;
     apb_read(ADDR_IRQ_RAW, raw);
     expected = cfec_dpi_irq();
-    if ((raw & 32'hFB) != 32'(expected)) begin
-      fail($sformatf("IRQ_RAW is %h, the model expects %h outside bit 2", raw, expected));
+    mask = overflow_expected >= 0 ? 32'hF9 : 32'hFB;
+    if ((raw & mask) != (32'(expected) & mask)) begin
+      fail($sformatf("IRQ_RAW is %h, the model expects %h under mask %h", raw, expected, mask));
     end
   endtask
 
@@ -899,6 +905,79 @@ module cfec_top_tb;
     compare_counter("OUT_DROPPED_BEATS", scoreboard.dropped_beats);
     $display("counters: %0d blocks decoded, %0d frames out, %0d resyncs", blocks,
              counter_value["FRAMES_OUT"], counter_value["RESYNCS"]);
+  endfunction
+
+  // SKEW OVERFLOWS
+  // With expect_skew_overflows IRQ_RAW is polled, and every SKEW_OVERFLOW seen
+  // is counted and cleared. Decisions are a frame apart, so a poll every 16
+  // clocks sees each raise of the source.
+  localparam longint OVERFLOW_POLL_CLOCKS = 16;
+  int     overflow_interrupts;
+  longint overflow_polled;
+
+  task automatic count_overflow_interrupts();
+    logic [31:0] raw;
+    if (overflow_expected < 0 || clock_count < overflow_polled + OVERFLOW_POLL_CLOCKS) return;
+    overflow_polled = clock_count;
+    apb_read(ADDR_IRQ_RAW, raw);
+    if (!raw[1]) return;
+    apb_write(ADDR_IRQ_STATUS, 32'h2);
+    overflow_interrupts++;
+  endtask
+
+  function automatic void check_overflows();
+    longint model;
+    if (overflow_expected < 0) return;
+    model = counters_read ? model_overflows : cfec_dpi_event(1);
+    $display("skew overflows: %0d interrupts, model %0d, the case expects %0d", overflow_interrupts,
+             model, overflow_expected);
+    if (!counters_read) fail("SKEW_OVERFLOWS was never read");
+    else compare_counter("SKEW_OVERFLOWS", longint'(overflow_expected));
+    if (overflow_interrupts != overflow_expected) begin
+      fail($sformatf("%0d SKEW_OVERFLOW interrupts, expected %0d", overflow_interrupts,
+                     overflow_expected));
+    end
+    if (model != longint'(overflow_expected)) begin
+      fail($sformatf("the model makes %0d skew overflows, the case expects %0d", model,
+                     overflow_expected));
+    end
+  endfunction
+
+  // FIRST FRAME AFTER THE GAP
+  // With expect_after_gap the first frame that the sink takes from frame
+  // resync_frame on, found from its first beat and the transmitted payload,
+  // must be that frame, and the frame before it resync_frame - 1. The model
+  // must carry the discontinuity mark on the same frame.
+  int gap_expected;
+  int gap_resync_frame;
+  int gap_before;
+  int gap_first;
+  bit sink_in_frame;
+
+  always @(posedge clk) begin
+    if (model_open && presetn && gap_expected >= 0 && m_axis_tvalid && m_axis_tready) begin
+      if (!sink_in_frame && gap_first < 0) begin
+        int frame;
+        frame = cfec_dpi_identify(m_axis_tdata);
+        if (frame >= gap_resync_frame) gap_first <= frame;
+        else gap_before <= frame;
+      end
+      sink_in_frame <= !m_axis_tlast;
+    end
+  end
+
+  function automatic void check_gap();
+    if (gap_expected < 0) return;
+    $display("gap: frame %0d before, frame %0d after, model discontinuity at frame %0d", gap_before,
+             gap_first, cfec_dpi_last_discontinuity());
+    if (gap_first != gap_expected || gap_before != gap_resync_frame - 1) begin
+      fail($sformatf("the sink took frames %0d and %0d around the gap, expected %0d and %0d",
+                     gap_before, gap_first, gap_resync_frame - 1, gap_expected));
+    end
+    if (cfec_dpi_last_discontinuity() != gap_expected) begin
+      fail($sformatf("the model marks frame %0d as the first after the gap, expected %0d",
+                     cfec_dpi_last_discontinuity(), gap_expected));
+    end
   endfunction
 
   // DECODED FRAMES
@@ -1146,11 +1225,14 @@ module cfec_top_tb;
 
   // END OF RUN
   task automatic finish_run();
+    check_gap();
+
     // Later input finishes the model's last frames
     cfec_dpi_run_on(DRAIN_CLOCKS);
     scoreboard.draining = 1'b1;
     scoreboard.process();
     if (counters_read) compare_counters();
+    check_overflows();
     if (scoreboard.queue.size() > 0) begin
       fail($sformatf("%0d beats were never compared", scoreboard.queue.size()));
     end
@@ -1254,6 +1336,11 @@ module cfec_top_tb;
     tready_low_clocks = 0;
     run_clocks        = 0;
 
+    overflow_interrupts = 0;
+    overflow_polled     = 0;
+    gap_before          = -1;
+    gap_first           = -1;
+    sink_in_frame       = 1'b0;
     trace_frames      = $test$plusargs("trace_frames");
     trace_beats       = 0;
     if (!$value$plusargs("case=%s", case_path)) begin
@@ -1263,6 +1350,9 @@ module cfec_top_tb;
       $fatal(1, "FAIL: cannot open case %s", case_path);
     end
     run_clocks = cfec_dpi_case("clocks");
+    overflow_expected  = int'(cfec_dpi_case("expect_skew_overflows"));
+    gap_expected       = int'(cfec_dpi_case("expect_after_gap"));
+    gap_resync_frame   = int'(cfec_dpi_case("resync_frame"));
     edge_cause         = int'(cfec_dpi_case("edge_cause"));
     edge_offset        = int'(cfec_dpi_case("edge_offset_first"));
     edge_offset_last   = int'(cfec_dpi_case("edge_offset_last"));
@@ -1322,6 +1412,7 @@ module cfec_top_tb;
         gap_apply_when_due();
         edge_when_due();
         check_resyncs_when_due();
+        count_overflow_interrupts();
         @(posedge clk);
       end
     end
@@ -1349,6 +1440,7 @@ module cfec_top_tb;
     scoreboard.measure_latency = 1'b0;
     cfec_dpi_hold(1);
     repeat (400) @(posedge clk);
+    count_overflow_interrupts();
     check_status();
     // After a lone rst_n the counters compare once the model knows what it cut short
     if (interface_reset_clock == -1 && !timed_reset_done &&
