@@ -690,9 +690,9 @@ counts and clears every ``SKEW_OVERFLOW`` it sees, and that count,
 ``SKEW_OVERFLOWS`` and the model's count must all equal the key. With
 ``expect_after_gap`` the first frame that the sink takes from
 ``resync_frame`` on, found from its first beat and the transmitted payload,
-must be the frame the key names, the frame before it must be
-``resync_frame`` - 1, and the model must put the discontinuity mark on the
-same frame. ``count_core``, ``count_first``, ``count_last`` and
+must be the frame the key names, with its first beat flagged by the start
+mark, and the frame before it must be ``resync_frame`` - 1. The model must put
+the discontinuity mark on the same frame. ``count_core``, ``count_first``, ``count_last`` and
 ``count_offset`` add an offset to the frame count in the markers of one
 logical core over a span of transmitter frames, with the check field right.
 

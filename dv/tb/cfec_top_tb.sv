@@ -947,11 +947,13 @@ module cfec_top_tb;
   // With expect_after_gap the first frame that the sink takes from frame
   // resync_frame on, found from its first beat and the transmitted payload,
   // must be that frame, and the frame before it resync_frame - 1. The model
-  // must carry the discontinuity mark on the same frame.
+  // must carry the discontinuity mark on the same frame, and the design's
+  // start mark flags the first block of it.
   int gap_expected;
   int gap_resync_frame;
   int gap_before;
   int gap_first;
+  bit gap_first_flagged;
   bit sink_in_frame;
 
   always @(posedge clk) begin
@@ -959,8 +961,12 @@ module cfec_top_tb;
       if (!sink_in_frame && gap_first < 0) begin
         int frame;
         frame = cfec_dpi_identify(m_axis_tdata);
-        if (frame >= gap_resync_frame) gap_first <= frame;
-        else gap_before <= frame;
+        if (frame >= gap_resync_frame) begin
+          gap_first <= frame;
+          gap_first_flagged <= m_axis_tuser[TUSER_FLAGGED];
+        end else begin
+          gap_before <= frame;
+        end
       end
       sink_in_frame <= !m_axis_tlast;
     end
@@ -977,6 +983,10 @@ module cfec_top_tb;
     if (cfec_dpi_last_discontinuity() != gap_expected) begin
       fail($sformatf("the model marks frame %0d as the first after the gap, expected %0d",
                      cfec_dpi_last_discontinuity(), gap_expected));
+    end
+    if (gap_first >= 0 && !gap_first_flagged) begin
+      fail($sformatf("frame %0d after the gap has no start mark, its first beat is not flagged",
+                     gap_first));
     end
   endfunction
 
@@ -1340,6 +1350,7 @@ module cfec_top_tb;
     overflow_polled     = 0;
     gap_before          = -1;
     gap_first           = -1;
+    gap_first_flagged   = 1'b0;
     sink_in_frame       = 1'b0;
     trace_frames      = $test$plusargs("trace_frames");
     trace_beats       = 0;
