@@ -8,6 +8,7 @@
 #define READ_MARGIN_MAX 48
 #define LAG_SLACK 8
 #define NO_LEAD_CLOCKS 511
+#define NEWEST_STARTS 3
 
 /* Decision clock of a frame after its boundary, without idle clocks */
 #define DECISION_AFTER_BOUNDARY 4
@@ -482,8 +483,25 @@ static int newest_start(const cfec_aligner_t *aligner, long before) {
   return -1;
 }
 
+/* Whether one of the lane's three newest frame starts in the lock that the
+   read side sees before a valid clock is of the given frame count */
+static int among_newest_starts(const cfec_aligner_t *aligner, int frame_count, long before) {
+  int epoch = read_epoch(aligner, before);
+  int seen = 0;
+  if (epoch < 0) return 0;
+  for (int k = aligner->frame_total - 1; k >= 0 && seen < NEWEST_STARTS; k--) {
+    const cfec_aligned_frame_t *frame = &aligner->frames[k];
+    if (frame->lock_epoch > epoch) continue;
+    if (frame->lock_epoch < epoch) return 0;
+    if (frame->frame_count < 0 || frame->data_clock < 0 || frame->data_clock >= before) continue;
+    if (frame->frame_count == frame_count) return 1;
+    seen++;
+  }
+  return 0;
+}
+
 /* Late-lane rule and skew overflow for frame R, decided at its read time. A
-   lane takes part once it has written the start of R-1 in its current lock,
+   lane takes part once the start of R-1 is among its three newest starts,
    with or without an accepted ID. Its lead comes from its newest start of
    R-1, R or R+1, and it is in time only on its start of R. Returns 1 when the
    read side must resynchronize. */
@@ -500,7 +518,7 @@ static int late_lane_rule(cfec_chain_t *chain, int frame, long now) {
   for (int p = 0; p < CFEC_CORES; p++) {
     const cfec_aligner_t *aligner = &chain->aligner[p];
     if (!lane_enabled(chain, p)) continue;
-    if (find_record(aligner, (frame - 1) & 0xFFFF, now) < 0) continue;
+    if (!among_newest_starts(aligner, (frame - 1) & 0xFFFF, now)) continue;
     int k = newest_start(aligner, now);
     if (k < 0) continue;
     const cfec_aligned_frame_t *newest = &aligner->frames[k];
