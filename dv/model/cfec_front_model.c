@@ -175,6 +175,20 @@ int cfec_soft_bit_b1(int sample, const int *u) {
   return (hard << 2) | count_reached(distance, u);
 }
 
+int cfec_silent_word(const cfec_geometry_t *geometry, int modulation, const int8_t *in_i,
+                     const int8_t *in_q) {
+  int half = geometry->lanes / 2;
+  int symbols = cfec_symbols_per_clock(geometry, modulation);
+
+  for (int p = 0; p < 2; p++) {
+    for (int i = 0; i < symbols; i++) {
+      int lane = p * half + i;
+      if (abs(in_i[lane]) >= CFEC_SILENT_EDGE || abs(in_q[lane]) >= CFEC_SILENT_EDGE) return 0;
+    }
+  }
+  return 1;
+}
+
 /* TRACKER */
 #define EWMA_RESET 65536
 
@@ -301,7 +315,8 @@ void cfec_tracker_clock(cfec_tracker_t *tracker, const cfec_config_t *config, in
 
   /* Soft bits */
   for (int c = 0; c < CFEC_CORES; c++) {
-    int erase = tracker->core[c].erase;
+    int erase = tracker->core[c].erase ||
+                cfec_silent_word(geometry, config->modulation, in_i[c], in_q[c]);
 
     for (int i = 0; i < symbols; i++) {
       int sample[4] = {in_i[c][i], in_q[c][i], in_i[c][half + i], in_q[c][half + i]};

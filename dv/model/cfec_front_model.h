@@ -13,6 +13,7 @@ extern "C" {
 #define CFEC_MAX_LANES (CFEC_MAX_N_FRONT * CFEC_MAX_N_FRONT / 128)
 #define CFEC_MAX_N_FRONT 128
 #define CFEC_ALIGN_WORD 0xB5C63E0F4A93D271ull
+#define CFEC_SILENT_EDGE 8
 
 enum { CFEC_QPSK = 0, CFEC_16QAM = 1 };
 
@@ -128,6 +129,11 @@ void cfec_tracker_reset(cfec_tracker_t *tracker, int n);
 
 /* Quantizer thresholds from an effective variance */
 void cfec_thresholds(int modulation, int variance, int *u, int *v);
+
+/* A clock word of one core is silent when every value of its symbol lanes is
+   below CFEC_SILENT_EDGE */
+int cfec_silent_word(const cfec_geometry_t *geometry, int modulation, const int8_t *in_i,
+                     const int8_t *in_q);
 
 /* Soft bits of one sample value against a tributary's thresholds */
 int cfec_soft_bit_b0(int modulation, int sample, const int *u, const int *v);
