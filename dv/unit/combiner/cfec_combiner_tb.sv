@@ -5,12 +5,15 @@ module cfec_combiner_tb;
   timeunit 1ns; timeprecision 1ps;
 
   localparam int PHASES = 6;
+  localparam int SILENT_PHASES = 2;  // QPSK, then 16QAM
   localparam int SHORT_PHASES = 4;  // one core bad for one group, then short groups
   localparam int SHORT_GROUPS = 14;
   localparam int PHASE_CYCLES = N >= 128 ? 1500 : 4000;
+  localparam int SILENT_CYCLES = N >= 128 ? 1500 : 3000;
   localparam int RESET_CYCLES = 3;
   localparam int SETTLE_CYCLES = 40;
   localparam longint WATCHDOG_CYCLES = PHASES * (PHASE_CYCLES + SETTLE_CYCLES + 20)
+      + SILENT_PHASES * (SILENT_CYCLES + SETTLE_CYCLES + 20)
       + SHORT_PHASES * (SHORT_GROUPS * 16 + SETTLE_CYCLES + 20) + 1000;
   localparam int LATENCY = COMBINER_DEPTH;
   localparam int PORT_W = LANES * SAMPLE_W;
@@ -105,6 +108,38 @@ module cfec_combiner_tb;
   int             bad_group;
   int             short_groups;
 
+  // WORD SHAPES
+  // The silent phases give each core a shape per valid clock, near the edge
+  // of a silent word. Every shape must reach the outputs with the core
+  // enabled and not erased by its quantizer set, and silent words must also
+  // meet a disabled core and a core that its set erases.
+  typedef enum int {
+    SHAPE_TRAFFIC,
+    SHAPE_SILENT,        // every value within -7 to 7
+    SHAPE_EDGE,          // silent but for one symbol value at +8 or -8
+    SHAPE_IGNORED_LOUD,  // silent symbol lanes of 16QAM, the other lanes loud
+    SHAPE_ONE_POL        // one polarization silent, the other traffic
+  } shape_e;
+
+  typedef enum int {
+    SEEN_SILENT,
+    SEEN_MINUS_SEVEN,
+    SEEN_PLUS_EIGHT,
+    SEEN_MINUS_EIGHT,
+    SEEN_IGNORED_LOUD,
+    SEEN_ONE_POL,
+    SEEN_SET_ERASED,
+    SEEN_DISABLED,
+    SEEN_KINDS
+  } seen_e;
+
+  bit     silent_phase;
+  shape_e shape         [CORES];
+  int     edge_value    [CORES];
+  bit     minus_seven   [CORES];
+  int     silent_percent[CORES];
+  int     seen          [    2] [SEEN_KINDS];
+
   always @(posedge clk) cycle <= cycle + 1;
 
   function automatic int gaussian(int sigma);
@@ -122,6 +157,83 @@ module cfec_combiner_tb;
     int levels[4] = '{-96, -32, 32, 96};
     if (!qam) return $urandom_range(1) ? 64 : -64;
     return levels[$urandom_range(3)];
+  endfunction
+
+  function automatic int quiet();
+    if ($urandom_range(3) == 0) return $urandom_range(1) ? 7 : -7;
+    return int'($urandom_range(14)) - 7;
+  endfunction
+
+  function automatic int loud();
+    int pick;
+    pick = $urandom_range(3);
+    if (pick == 0) return $urandom_range(1) ? 8 : -8;
+    if (pick == 1) return $urandom_range(1) ? 127 : -128;
+    return $urandom_range(1) ? int'($urandom_range(8, 127)) : -int'($urandom_range(8, 128));
+  endfunction
+
+  function automatic bit symbol_lane(int lane, bit qam);
+    return !qam || lane % LANES_PER_POL < LANES_PER_POL / 2;
+  endfunction
+
+  // Shape of one core's word over the traffic already in its lanes
+  function automatic void shape_word(int core, bit qam);
+    int pol;
+    int lane;
+    edge_value[core]  = 0;
+    minus_seven[core] = 1'b0;
+    if (shape[core] == SHAPE_TRAFFIC) return;
+
+    pol = $urandom_range(POLS - 1);
+    for (int index = 0; index < LANES; index++) begin
+      if (shape[core] == SHAPE_ONE_POL && index / LANES_PER_POL != pol) continue;
+      if (shape[core] == SHAPE_IGNORED_LOUD && !symbol_lane(index, qam)) begin
+        sample_i[core][index] = loud();
+        sample_q[core][index] = loud();
+      end else begin
+        sample_i[core][index] = quiet();
+        sample_q[core][index] = quiet();
+      end
+    end
+
+    lane = pol * LANES_PER_POL + $urandom_range((qam ? LANES_PER_POL / 2 : LANES_PER_POL) - 1);
+    if (shape[core] == SHAPE_EDGE) begin
+      edge_value[core] = $urandom_range(1) ? 8 : -8;
+      if ($urandom_range(1)) sample_i[core][lane] = edge_value[core];
+      else sample_q[core][lane] = edge_value[core];
+    end else if (shape[core] == SHAPE_SILENT && $urandom_range(1)) begin
+      sample_i[core][lane] = -7;
+      minus_seven[core] = 1'b1;
+    end
+  endfunction
+
+  // Shapes that reached the reference in this clock
+  function automatic void note_shapes(bit qam);
+    for (int core = 0; core < CORES; core++) begin
+      word_record_t word;
+      if (!cfg.core_enable[core]) begin
+        if (front_reference::silent_word(qam, core, sample_i, sample_q)) seen[qam][SEEN_DISABLED]++;
+        continue;
+      end
+      word = reference.expected[core][$];
+      if (word.set_erase) begin
+        if (word.silent) seen[qam][SEEN_SET_ERASED]++;
+        continue;
+      end
+      case (shape[core])
+        SHAPE_SILENT: begin
+          if (word.silent) seen[qam][SEEN_SILENT]++;
+          if (word.silent && minus_seven[core]) seen[qam][SEEN_MINUS_SEVEN]++;
+        end
+        SHAPE_EDGE: begin
+          if (!word.silent && edge_value[core] > 0) seen[qam][SEEN_PLUS_EIGHT]++;
+          if (!word.silent && edge_value[core] < 0) seen[qam][SEEN_MINUS_EIGHT]++;
+        end
+        SHAPE_IGNORED_LOUD: seen[qam][SEEN_IGNORED_LOUD]++;
+        SHAPE_ONE_POL: if (!word.silent) seen[qam][SEEN_ONE_POL]++;
+        default: ;
+      endcase
+    end
   endfunction
 
   // CHECKS
@@ -278,7 +390,11 @@ module cfec_combiner_tb;
     end
     for (int core = 0; core < CORES; core++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        if (cycle < dead_until[core] || (core == bad_core && group == bad_group)) begin
+        if (core == bad_core && group == bad_group) begin
+          // Bad but never silent, so that only the quantizer set erases it
+          sample_i[core][lane] = ($urandom_range(1) ? 16 : -16) + gaussian(1);
+          sample_q[core][lane] = ($urandom_range(1) ? 16 : -16) + gaussian(1);
+        end else if (cycle < dead_until[core]) begin
           sample_i[core][lane] = clip(gaussian(1));
           sample_q[core][lane] = clip(gaussian(1));
         end else if (qam && lane % LANES_PER_POL >= LANES_PER_POL / 2) begin
@@ -288,6 +404,15 @@ module cfec_combiner_tb;
           sample_i[core][lane] = clip(point(qam) + gaussian(noise_sigma[core]));
           sample_q[core][lane] = clip(point(qam) + gaussian(noise_sigma[core]));
         end
+      end
+
+      shape[core] = SHAPE_TRAFFIC;
+      if (silent_phase && $urandom_range(99) < silent_percent[core]) begin
+        shape[core] = shape_e'($urandom_range(SHAPE_SILENT, SHAPE_ONE_POL));
+      end
+      shape_word(core, qam);
+
+      for (int lane = 0; lane < LANES; lane++) begin
         in_i[(core*LANES+lane)*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'(sample_i[core][lane]);
         in_q[(core*LANES+lane)*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'(sample_q[core][lane]);
       end
@@ -297,6 +422,7 @@ module cfec_combiner_tb;
     enh_strobe = valid ? strobe : $urandom_range(7) == 0;
     if (valid && rst_n) begin
       reference.take(cycle, strobe, factor, qam, cfg.core_enable, sample_i, sample_q);
+      if (silent_phase) note_shapes(qam);
     end
   endtask
 
@@ -328,6 +454,49 @@ module cfec_combiner_tb;
       entered_expected[core] = 0;
       erased_words[core] = 0;
     end
+  endtask
+
+  // Cores silent in 5 to 95 percent of the valid clocks, so that some are
+  // faulted and some never, with cores stopped and started at random
+  task automatic silent_words_phase(int phase, bit qam);
+    int shares[CORES] = '{5, 25, 60, 95};
+    start_phase(phase);
+    reference.fault_level = qam ? 512 : 2048;
+    cfg.fault_level = 16'(reference.fault_level);
+    cfg.modulation = qam ? MOD_16QAM : MOD_QPSK;
+    for (int core = 0; core < CORES; core++) silent_percent[core] = shares[(core+phase)%CORES];
+    repeat (RESET_CYCLES) begin
+      @(negedge clk);
+      drive_clock(1'b1, qam);
+    end
+
+    silent_phase = 1'b1;
+    for (int step = 0; step < SILENT_CYCLES; step++) begin
+      @(negedge clk);
+      check_outputs();
+      rst_n = 1'b1;
+      if ($urandom_range(249) == 0) cfg.core_enable[$urandom_range(CORES-1)] ^= 1'b1;
+      drive_clock(1'b1, qam);
+    end
+    silent_phase = 1'b0;
+
+    repeat (SETTLE_CYCLES) begin
+      @(negedge clk);
+      check_outputs();
+      drive_clock(1'b0, qam);
+    end
+    check_settled(phase);
+    for (int kind = 0; kind < SEEN_KINDS; kind++) begin
+      seen_e which;
+      which = seen_e'(kind);
+      if (seen[qam][kind] == 0)
+        fail($sformatf("silent phase %0d: no word of kind %s", phase, which.name()));
+    end
+    $display("silent phase %0d (%s): silent %0d, -7 %0d, +8 %0d, -8 %0d, ignored lanes loud %0d,",
+             phase, qam ? "16QAM" : "QPSK", seen[qam][SEEN_SILENT], seen[qam][SEEN_MINUS_SEVEN],
+             seen[qam][SEEN_PLUS_EIGHT], seen[qam][SEEN_MINUS_EIGHT], seen[qam][SEEN_IGNORED_LOUD]);
+    $display("  one polarization %0d, erased by the set %0d, stopped %0d", seen[qam][SEEN_ONE_POL],
+             seen[qam][SEEN_SET_ERASED], seen[qam][SEEN_DISABLED]);
   endtask
 
   // A core bad in one group only, with FAULT_EXIT at 1, is faulted after that
@@ -406,6 +575,8 @@ module cfec_combiner_tb;
     cfg.resync_request = 1'b0;
     cfg.apply_pending = 1'b0;
     cfg.apply_load = 1'b0;
+    silent_phase = 1'b0;
+    seen = '{default: 0};
 
     for (int phase = 0; phase < PHASES; phase++) begin
       bit qam;
@@ -444,6 +615,12 @@ module cfec_combiner_tb;
         drive_clock(1'b0, qam);
       end
       check_settled(phase);
+    end
+
+    for (int phase = 0; phase < SILENT_PHASES; phase++) begin
+      @(negedge clk);
+      check_outputs();
+      silent_words_phase(PHASES + phase, phase == 1);
     end
 
     for (int phase = 0; phase < SHORT_PHASES; phase++) begin

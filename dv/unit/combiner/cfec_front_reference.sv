@@ -16,6 +16,8 @@ package cfec_front_reference_pkg;
   typedef struct {
     soft_t [CORE_BITS-1:0] bits;
     bit erased;
+    bit silent;
+    bit set_erase;  // the quantizer set erases the core
     longint cycle;
   } word_record_t;
 
@@ -27,6 +29,8 @@ package cfec_front_reference_pkg;
   } quantizer_t;
 
   class front_reference;
+    localparam int SILENT_EDGE = 8;
+
     // Configuration, constant between resets
     int ewma_shift;
     int ber_edge;
@@ -189,6 +193,19 @@ package cfec_front_reference_pkg;
       return {hard, 2'(count)};
     endfunction
 
+    // Symbol values of both polarizations all below SILENT_EDGE
+    static function bit silent_word(bit qam, int core, int sample_i[CORES][LANES],
+                                    int sample_q[CORES][LANES]);
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (qam && lane % LANES_PER_POL >= LANES_PER_POL / 2) continue;
+        if (sample_i[core][lane] >= SILENT_EDGE || sample_i[core][lane] <= -SILENT_EDGE ||
+            sample_q[core][lane] >= SILENT_EDGE || sample_q[core][lane] <= -SILENT_EDGE) begin
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
     // One valid clock at the ports. Samples are indexed [core][lane].
     function void take(longint cycle, bit strobe, int factor[TRIBS], bit qam,
                        bit [CORES-1:0] core_enable, int sample_i[CORES][LANES],
@@ -239,9 +256,11 @@ package cfec_front_reference_pkg;
       for (int core = 0; core < CORES; core++) begin
         word_record_t word;
         if (!core_enable[core]) continue;
-        word.cycle  = cycle;
-        word.erased = current.erase[core];
-        word.bits   = '0;
+        word.cycle     = cycle;
+        word.silent    = silent_word(qam, core, sample_i, sample_q);
+        word.set_erase = current.erase[core];
+        word.erased    = word.set_erase || word.silent;
+        word.bits      = '0;
         if (!word.erased) begin
           for (int pol = 0; pol < POLS; pol++) begin
             int trib;
