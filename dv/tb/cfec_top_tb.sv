@@ -828,6 +828,37 @@ module cfec_top_tb;
     end
   endtask
 
+  // BLOCK FLAGS AT THE SINK
+  // With +check_block_flags the blocks are also counted from the port alone,
+  // each by the beat that holds its middle payload bit, which it shares with
+  // no other block. The snapshot at the end must count exactly the blocks the
+  // sink has seen by then, and as flagged those whose beat had tuser[0] set.
+  bit     check_block_flags;
+  int     sink_beat;  // beat of the open frame at the sink
+  longint sink_blocks;
+  longint sink_flagged_blocks;
+  longint sink_blocks_at_snapshot;
+  longint sink_flagged_at_snapshot;
+
+  function automatic bit holds_block_middle(int beat);
+    for (int block = 0; block < BLOCKS_PER_FRAME; block++) begin
+      if ((block * BLOCK_PAYLOAD + BLOCK_PAYLOAD / 2) / TDATA_W == beat) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!presetn) begin
+      sink_beat <= 0;
+    end else if (m_axis_tvalid && m_axis_tready) begin
+      if (holds_block_middle(sink_beat)) begin
+        sink_blocks <= sink_blocks + 1;
+        if (m_axis_tuser[TUSER_FLAGGED]) sink_flagged_blocks <= sink_flagged_blocks + 1;
+      end
+      sink_beat <= m_axis_tlast ? 0 : sink_beat + 1;
+    end
+  end
+
   // COUNTERS
   // Counters are read with the input held, so that no block is draining, and
   // compared once the model has run far enough to have drained as many.
@@ -843,6 +874,8 @@ module cfec_top_tb;
     longint value;
     apb_write(ADDR_CTRL, CTRL_SNAPSHOT);
     frames_at_snapshot = frames_with_tlast;
+    sink_blocks_at_snapshot = sink_blocks;
+    sink_flagged_at_snapshot = sink_flagged_blocks;
     read_counter(ADDR_BLOCKS_DECODED, value);
     counter_value["BLOCKS_DECODED"] = value;
     read_counter(ADDR_BLOCKS_UNCORRECTABLE, value);
@@ -899,6 +932,23 @@ module cfec_top_tb;
     compare_counter("OUT_DROPPED_BEATS", scoreboard.dropped_beats);
     $display("counters: %0d blocks decoded, %0d frames out, %0d resyncs", blocks,
              counter_value["FRAMES_OUT"], counter_value["RESYNCS"]);
+  endfunction
+
+  function automatic void check_sink_blocks();
+    if (!counters_read) begin
+      fail("the block counts at the sink were never compared with a snapshot");
+      return;
+    end
+    $display("sink: %0d blocks, %0d flagged, at the snapshot", sink_blocks_at_snapshot,
+             sink_flagged_at_snapshot);
+    if (counter_value["BLOCKS_DECODED"] != sink_blocks_at_snapshot) begin
+      fail($sformatf("BLOCKS_DECODED is %0d, the sink saw %0d blocks",
+                     counter_value["BLOCKS_DECODED"], sink_blocks_at_snapshot));
+    end
+    if (counter_value["BLOCKS_UNCORRECTABLE"] != sink_flagged_at_snapshot) begin
+      fail($sformatf("BLOCKS_UNCORRECTABLE is %0d, the sink saw %0d flagged blocks",
+                     counter_value["BLOCKS_UNCORRECTABLE"], sink_flagged_at_snapshot));
+    end
   endfunction
 
   // DECODED FRAMES
@@ -1151,6 +1201,7 @@ module cfec_top_tb;
     scoreboard.draining = 1'b1;
     scoreboard.process();
     if (counters_read) compare_counters();
+    if (check_block_flags) check_sink_blocks();
     if (scoreboard.queue.size() > 0) begin
       fail($sformatf("%0d beats were never compared", scoreboard.queue.size()));
     end
@@ -1246,6 +1297,10 @@ module cfec_top_tb;
     if (!$value$plusargs("presetn_after_frame=%d", presetn_after_frame)) presetn_after_frame = -1;
     if (!$value$plusargs("reset_after_resync=%d", reset_after_resync)) reset_after_resync = -1000;
     expect_decoded     = $test$plusargs("expect_decoded");
+    check_block_flags  = $test$plusargs("check_block_flags");
+    sink_beat           = 0;
+    sink_blocks         = 0;
+    sink_flagged_blocks = 0;
     expect_no_id_alarm = $test$plusargs("expect_no_id_alarm");
     reads_logged       = 0;
     substituted_logged = 0;
