@@ -147,6 +147,11 @@ the fault level, so cores enter and leave the fault state.
    * - erasures from a faulted core
      - ``combiner_n32``, ``combiner_n128``
      - ``c_erased_word``
+   * - silent words erased whatever the quantizer set holds, in both
+       modulations: values at -7, +8 and -8, loud ignored 16QAM lanes, one
+       polarization silent, a faulted core and a stopped one
+     - ``combiner_n32``, ``combiner_n128``
+     -
    * - a core faulted in a group that a held set skipped is still erased
      - ``combiner_n32``, ``combiner_n128``, ``top_qpsk_fault_short_group_n32``
      - ``c_skipped_fault_erased``
@@ -475,6 +480,12 @@ counters at the end.
    * - a core dies mid-frame
      - ``top_qpsk_core_dies_n32``, ``top_qpsk_core_dies_n128``
      - ``c_core_dies_mid_frame``, ``c_lock_lost_in_traffic``
+   * - every core sends zeros from mid-frame for four frames and comes back,
+       in both modulations and with three cores, with the block counters
+       also checked against the flags seen at the sink
+     - ``top_qpsk_cores_collapse_n32``, ``top_qam16_cores_collapse_n32``,
+       ``top_qpsk_three_core_collapse_n32``, ``top_qpsk_cores_collapse_n128``
+     -
    * - cores swapped in the fan-out
      - ``top_qpsk_swap_n32``, ``top_qpsk_three_core_n32``
      - ``c_cores_swapped``
