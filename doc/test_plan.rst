@@ -419,6 +419,10 @@ The register testbench checks reset values, access types, byte strobes,
 unmapped addresses, the apply rules, interrupts, counters and ``presetn``.
 A counter is forced close to its largest value and then incremented past it.
 
+The APB driver that the register and top testbenches share drives ``pstrb``
+low in every read and a new ``pwdata`` in its setup and access phases, taken
+from a fixed sequence of its own, because APB4 leaves ``pwdata`` free in reads.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 25 35
@@ -440,6 +444,10 @@ A counter is forced close to its largest value and then incremented past it.
        snapshot, a snapshot-and-clear or a saturated ``CORR`` counter
      - ``regs``
      - ``c_snapshot_with_block``
+   * - a read of ``ID`` with ``pwdata`` 0x1234_5678 in setup and 0x9ABC_DEF0
+       in access
+     - ``regs_read_pwdata``, ``regs``
+     -
 
 Top level
 ---------

@@ -30,7 +30,22 @@ interface cfec_apb_driver
     pprot   = '0;
   endtask
 
+  // READ DATA NOISE
+  // A read drives a new pwdata in each phase and pstrb low, because APB4
+  // leaves pwdata free in reads. The values come from a xorshift sequence of
+  // the driver's own, so the random streams of the testbenches stay as they
+  // were.
+  logic [APB_DATA_W-1:0] read_noise = 32'h2545_F491;
+
+  function automatic logic [APB_DATA_W-1:0] next_read_noise();
+    read_noise ^= read_noise << 13;
+    read_noise ^= read_noise >> 17;
+    read_noise ^= read_noise << 5;
+    return read_noise;
+  endfunction
+
   // PHASES
+  // In a read, value is pwdata of the setup phase
   task automatic setup(input logic writing, input logic [APB_ADDR_W-1:0] address,
                        input logic [APB_DATA_W-1:0] value, input logic [3:0] strobes);
     psel    <= 1'b1;
@@ -38,16 +53,21 @@ interface cfec_apb_driver
     pwrite  <= writing;
     paddr   <= address;
     pwdata  <= value;
-    pstrb   <= strobes;
+    pstrb   <= writing ? strobes : 4'h0;
+  endtask
+
+  task automatic access_phase(input logic writing, input logic [APB_DATA_W-1:0] read_value);
+    penable <= 1'b1;
+    if (!writing) pwdata <= read_value;
   endtask
 
   task automatic start(input logic writing, input logic [APB_ADDR_W-1:0] address,
                        input logic [APB_DATA_W-1:0] value, input logic [3:0] strobes,
                        input logic [2:0] protection);
     pprot <= protection;
-    setup(writing, address, value, strobes);
+    setup(writing, address, writing ? value : next_read_noise(), strobes);
     @(posedge clk);
-    penable <= 1'b1;
+    access_phase(writing, next_read_noise());
   endtask
 
   // With stop_in_reset a transfer that presetn cuts returns at once with cut set
@@ -96,6 +116,23 @@ interface cfec_apb_driver
     transfer(1'b0, address, '0, 4'h0, 3'b000, 1'b0, data, error, cut);
   endtask
 
+  // A read with the given pwdata in its setup and access phases
+  task automatic read_driving(input logic [APB_ADDR_W-1:0] address,
+                              input logic [APB_DATA_W-1:0] setup_value,
+                              input logic [APB_DATA_W-1:0] access_value,
+                              output logic [APB_DATA_W-1:0] data, output logic error);
+    bit cut;
+    data  = '0;
+    error = 1'b0;
+    pprot <= 3'b000;
+    setup(1'b0, address, setup_value, 4'h0);
+    @(posedge clk);
+    access_phase(1'b0, access_value);
+    complete(1'b0, data, error, cut);
+    release_bus();
+    @(posedge clk);
+  endtask
+
   // A setup phase follows each access phase with no idle clock between. pprot
   // keeps the value of the transfer before.
   task automatic back_to_back(input logic writing[], input logic [APB_ADDR_W-1:0] address[],
@@ -104,17 +141,17 @@ interface cfec_apb_driver
                               output bit cut);
     data  = new[writing.size()];
     error = new[writing.size()];
-    setup(writing[0], address[0], value[0], writing[0] ? 4'hF : 4'h0);
+    setup(writing[0], address[0], writing[0] ? value[0] : next_read_noise(), 4'hF);
     foreach (writing[k]) begin
       @(posedge clk);
-      penable <= 1'b1;
+      access_phase(writing[k], next_read_noise());
       complete(stop_in_reset, data[k], error[k], cut);
       if (cut) begin
         release_bus();
         return;
       end
       if (k + 1 < writing.size())
-        setup(writing[k+1], address[k+1], value[k+1], writing[k+1] ? 4'hF : 4'h0);
+        setup(writing[k+1], address[k+1], writing[k+1] ? value[k+1] : next_read_noise(), 4'hF);
       else release_bus();
     end
     @(posedge clk);

@@ -566,6 +566,15 @@ module cfec_regs_tb;
     write_register(ADDR_IRQ_STATUS, 32'hFF);
   endtask
 
+  // pwdata carries nothing in a read, so it may move between the phases
+  task automatic check_read_pwdata();
+    logic [31:0] data;
+    logic error;
+    u_apb.read_driving(ADDR_ID, 32'h1234_5678, 32'h9ABC_DEF0, data, error);
+    if (data !== 32'hCFEC_0100 || error)
+      fail($sformatf("ID reads %h with pslverr %0d when pwdata moves", data, error));
+  endtask
+
   task automatic check_presetn();
     logic [31:0] data;
     logic error;
@@ -622,6 +631,14 @@ module cfec_regs_tb;
     status.frame_out = 1'b0;
     repeat (4) @(posedge clk);
     presetn <= 1'b1;
+
+    // +read_pwdata runs the moving-pwdata read alone
+    check_read_pwdata();
+    if ($test$plusargs("read_pwdata")) begin
+      if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+      $display("PASS");
+      $finish;
+    end
 
     check_reset_values();
     check_access_types();

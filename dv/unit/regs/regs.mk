@@ -10,5 +10,7 @@ TEST_SV := rtl/cfec_pkg.sv \
 	dv/unit/regs/regs.vlt \
 	dv/tb/cfec_apb_driver.sv \
 	dv/unit/regs/cfec_regs_tb.sv
+# PLUSARGS adds testbench options, such as +read_pwdata
+TEST_PLUSARGS := $(PLUSARGS)
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../../verilator.mk
