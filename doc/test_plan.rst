@@ -615,6 +615,10 @@ counters at the end.
        ``top_qam16_apb_core_dies_n32``, ``top_mix10_apb_n32``,
        ``top_qpsk_apb_both_resets_n32``, ``top_qpsk_apb_snapshot_clear_n32``
      -
+   * - a core that faults while ``CORE_EN`` stops it, with the ``CORE_FAULT``
+       interrupt enabled, and an apply that enables it while still faulted
+     - ``top_qpsk_core_fault_stopped_n32``
+     -
    * - a port stopped by an apply, with 16 idle clocks between the boundary
        where the apply loads and the read time of that frame, at both sizes
      - ``top_qpsk_stop_idle_n32``, ``top_qpsk_stop_idle_n128``
@@ -693,6 +697,17 @@ the model for each pattern and the frames around it whole and unflagged.
 ``+expect_held_beat`` requires a beat that waits with ``tready`` low across
 the fall of ``rst_n`` and whose frame then ends with its own last beat, and
 ``+expect_reset_closure`` requires a frame closed by ``rst_n``.
+
+With ``+core_fault_check`` ``IRQ_EN`` holds ``CORE_FAULT`` alone from the
+start, and ``irq`` must stay low while the model has raised no
+``CORE_FAULT``. The testbench compares ``STATUS.CORE_FAULT`` and the
+``CORE_FAULT`` bit of ``IRQ_RAW`` with the model a frame before the case's
+apply and two frames after its load, and fails when the model then has no
+enabled core faulted or has raised ``CORE_FAULT``. The reads stay away from
+the load, because the specification gives no clock for the mask when
+``CORE_EN`` changes. In ``top_qpsk_core_fault_stopped_n32`` port 1 is stopped
+and sends zeros from the start, and the apply at frame 14 enables it with
+four-core frames while its samples are still zero.
 
 The cases added for the release reach these behaviours, which no earlier case
 reaches:

@@ -828,6 +828,70 @@ module cfec_top_tb;
     end
   endtask
 
+  // CORE FAULT OF A STOPPED CORE
+  // With +core_fault_check IRQ_EN holds CORE_FAULT alone from the start, and
+  // irq must stay low while the model has no CORE_FAULT pending. STATUS and
+  // IRQ_RAW are read a frame before the case's apply and two frames after its
+  // load, away from the clocks where the active CORE_EN changes, because the
+  // specification gives no clock for the mask there.
+  localparam logic [11:0] ADDR_IRQ_EN = 12'h084;
+  localparam logic [31:0] IRQ_CORE_FAULT = 32'h10;
+  localparam logic [31:0] STATUS_CORE_FAULT = 32'h0F00;
+
+  bit core_fault_check;
+  int core_fault_reads;
+  bit irq_watched;
+  bit irq_failed;
+
+  always @(posedge clk) begin
+    if (irq_watched && presetn && irq === 1'b1 && (cfec_dpi_irq() & IRQ_CORE_FAULT) == 0 &&
+        !irq_failed) begin
+      fail("irq high with CORE_FAULT enabled alone, and the model has raised none");
+      irq_failed <= 1'b1;
+    end
+  end
+
+  // The bound APB traffic checks the pin against the IRQ_EN it wrote itself,
+  // so it is told of this write
+  task automatic enable_core_fault_irq();
+    apb_write(ADDR_IRQ_EN, IRQ_CORE_FAULT);
+    u_apb_traffic.irq_enable = IRQ_CORE_FAULT[7:0];
+    u_apb_traffic.enable_clock = u_apb_traffic.clock;
+    irq_watched = 1'b1;
+  endtask
+
+  task automatic core_fault_when_due();
+    logic  [31:0] status;
+    logic  [31:0] raw;
+    int           mask;
+    int           expected;
+    int           model_raw;
+    string        when;
+    if (!core_fault_check || core_fault_reads > 1) return;
+    if (core_fault_reads == 0 && cfec_dpi_next_frame() != int'(cfec_dpi_case("apply_frame")) - 1)
+      return;
+    if (core_fault_reads == 1 &&
+        (apply_load_clock < 0 || clock_count < apply_load_clock + 2 * longint'(frame_clocks)))
+      return;
+    when = core_fault_reads == 0 ? "before the apply" : "after the apply";
+    apb_read(ADDR_STATUS, status);
+    expected = cfec_dpi_status(mask);
+    apb_read(ADDR_IRQ_RAW, raw);
+    model_raw = cfec_dpi_irq();
+    $display("%t STATUS %h and IRQ_RAW %h %s", $time, status, raw, when);
+    if ((status & STATUS_CORE_FAULT) != (32'(expected) & STATUS_CORE_FAULT)) begin
+      fail($sformatf(
+           "STATUS.CORE_FAULT is %h %s, the model has %h", status[11:8], when, expected[11:8]));
+    end
+    if ((raw & IRQ_CORE_FAULT) != (32'(model_raw) & IRQ_CORE_FAULT)) begin
+      fail($sformatf("IRQ_RAW is %h %s, the model has %h", raw, when, model_raw));
+    end
+    if (core_fault_reads == 1 && expected[11:8] == 0)
+      fail("the model has no enabled core faulted after the apply");
+    if ((model_raw & IRQ_CORE_FAULT) != 0) fail("the model raised CORE_FAULT");
+    core_fault_reads++;
+  endtask
+
   // COUNTERS
   // Counters are read with the input held, so that no block is draining, and
   // compared once the model has run far enough to have drained as many.
@@ -1247,6 +1311,10 @@ module cfec_top_tb;
     if (!$value$plusargs("reset_after_resync=%d", reset_after_resync)) reset_after_resync = -1000;
     expect_decoded     = $test$plusargs("expect_decoded");
     expect_no_id_alarm = $test$plusargs("expect_no_id_alarm");
+    core_fault_check   = $test$plusargs("core_fault_check");
+    core_fault_reads   = 0;
+    irq_watched        = 1'b0;
+    irq_failed         = 1'b0;
     reads_logged       = 0;
     substituted_logged = 0;
     counters_read     = 1'b0;
@@ -1298,6 +1366,7 @@ module cfec_top_tb;
     check_id_access();
     check_build();
     program_case();
+    if (core_fault_check) enable_core_fault_irq();
     datapath_hold <= 1'b0;
     @(posedge clk);
     check_status_access();
@@ -1322,6 +1391,7 @@ module cfec_top_tb;
         gap_apply_when_due();
         edge_when_due();
         check_resyncs_when_due();
+        core_fault_when_due();
         @(posedge clk);
       end
     end
@@ -1331,6 +1401,8 @@ module cfec_top_tb;
     if (cfec_dpi_case("resync_frame") >= 0 && !resynced) fail("the resync of the case never went out");
     if (gap_apply >= 0 && gap_apply_state != 2) fail("the apply in the synchronization gap never went out");
     if (edge_cause >= 0 && !edge_done) fail("the requests at the edges did not all go out");
+    if (core_fault_check && core_fault_reads < 2)
+      fail("the reads of CORE_FAULT did not all go out");
     if (idle_clocks > 0 && idle_state != IDLE_PLACED) fail("the idle clocks of the case never went out");
     if (idle_clocks > 0 && idle_state == IDLE_PLACED && idle_port_run != idle_clocks) begin
       fail($sformatf("the ports saw %0d idle clocks before the read time, not %0d", idle_port_run,
