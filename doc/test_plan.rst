@@ -438,6 +438,10 @@ The register testbench checks reset values, access types, byte strobes,
 unmapped addresses, the apply rules, interrupts, counters and ``presetn``.
 A counter is forced close to its largest value and then incremented past it.
 
+The APB driver that the register and top testbenches share drives ``pstrb``
+low in every read and a new ``pwdata`` in its setup and access phases, taken
+from a fixed sequence of its own, because APB4 leaves ``pwdata`` free in reads.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 25 35
@@ -459,6 +463,10 @@ A counter is forced close to its largest value and then incremented past it.
        snapshot, a snapshot-and-clear or a saturated ``CORR`` counter
      - ``regs``
      - ``c_snapshot_with_block``
+   * - a read of ``ID`` with ``pwdata`` 0x1234_5678 in setup and 0x9ABC_DEF0
+       in access
+     - ``regs_read_pwdata``, ``regs``
+     -
 
 Top level
 ---------
@@ -642,6 +650,10 @@ counters at the end.
        ``top_qam16_apb_core_dies_n32``, ``top_mix10_apb_n32``,
        ``top_qpsk_apb_both_resets_n32``, ``top_qpsk_apb_snapshot_clear_n32``
      -
+   * - a core that faults while ``CORE_EN`` stops it, with the ``CORE_FAULT``
+       interrupt enabled, and an apply that enables it while still faulted
+     - ``top_qpsk_core_fault_stopped_n32``
+     -
    * - a port stopped by an apply, with 16 idle clocks between the boundary
        where the apply loads and the read time of that frame, at both sizes
      - ``top_qpsk_stop_idle_n32``, ``top_qpsk_stop_idle_n128``
@@ -732,6 +744,17 @@ the model for each pattern and the frames around it whole and unflagged.
 ``+expect_held_beat`` requires a beat that waits with ``tready`` low across
 the fall of ``rst_n`` and whose frame then ends with its own last beat, and
 ``+expect_reset_closure`` requires a frame closed by ``rst_n``.
+
+With ``+core_fault_check`` ``IRQ_EN`` holds ``CORE_FAULT`` alone from the
+start, and ``irq`` must stay low while the model has raised no
+``CORE_FAULT``. The testbench compares ``STATUS.CORE_FAULT`` and the
+``CORE_FAULT`` bit of ``IRQ_RAW`` with the model a frame before the case's
+apply and two frames after its load, and fails when the model then has no
+enabled core faulted or has raised ``CORE_FAULT``. The reads stay away from
+the load, because the specification gives no clock for the mask when
+``CORE_EN`` changes. In ``top_qpsk_core_fault_stopped_n32`` port 1 is stopped
+and sends zeros from the start, and the apply at frame 14 enables it with
+four-core frames while its samples are still zero.
 
 The cases added for the release reach these behaviours, which no earlier case
 reaches:
