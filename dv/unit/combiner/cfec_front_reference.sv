@@ -29,7 +29,7 @@ package cfec_front_reference_pkg;
   } quantizer_t;
 
   class front_reference;
-    localparam int SILENT_EDGE = 8;
+    localparam int SILENT_LIMIT = 8;  // SILENT_EDGE of the specification
 
     // Configuration, constant between resets
     int ewma_shift;
@@ -193,13 +193,13 @@ package cfec_front_reference_pkg;
       return {hard, 2'(count)};
     endfunction
 
-    // Symbol values of both polarizations all below SILENT_EDGE
+    // Symbol values of both polarizations all below SILENT_LIMIT
     static function bit silent_word(bit qam, int core, int sample_i[CORES][LANES],
                                     int sample_q[CORES][LANES]);
       for (int lane = 0; lane < LANES; lane++) begin
         if (qam && lane % LANES_PER_POL >= LANES_PER_POL / 2) continue;
-        if (sample_i[core][lane] >= SILENT_EDGE || sample_i[core][lane] <= -SILENT_EDGE ||
-            sample_q[core][lane] >= SILENT_EDGE || sample_q[core][lane] <= -SILENT_EDGE) begin
+        if (sample_i[core][lane] >= SILENT_LIMIT || sample_i[core][lane] <= -SILENT_LIMIT ||
+            sample_q[core][lane] >= SILENT_LIMIT || sample_q[core][lane] <= -SILENT_LIMIT) begin
           return 1'b0;
         end
       end
