@@ -7,7 +7,7 @@ reported faults they could show. A second reading of the plan added the cases
 from R10 on. R17 to R21 come from one reviewer who had no part in the closure
 changes (the registered zero test, the two-stage budget and the window flush)
 and read them against the requirements, the plan and the specification. R22 to
-R32 are rules that the specification had left open or that the design broke, found by failing cases and
+R37 are rules that the specification had left open or that the design broke, found by failing cases and
 by reading, and decided as a user of the block would expect. Each row gives the failing case, its severity, the fix in the
 plan or the specification, and the test or run that covers it. The last column
 gives the result of the latest run of ``make lint elab test`` on the design,
@@ -468,6 +468,65 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        ``top_qpsk_sync_leave_lost_resync_n32``, and the check of ``RESYNCS``
        after every resynchronization of the model in every case without a
        reset or other APB traffic
+     - passes
+   * - R33
+     - Every core collapses to zero samples in mid-frame. Zero samples demap
+       to hard zeros with no erasure mark (in 16QAM their outer bits are even
+       marked reliable), the aligners stay locked for ``UNLOCK_CNT`` - 1
+       frames and the tracker faults the cores about a frame later. An
+       all-zero braid is a codeword, so every store retired zero and the rest
+       of that frame left unflagged with about half of its bits wrong.
+     - serious
+     - A clock word whose symbol-lane values all lie below SILENT_EDGE = 8 in
+       magnitude is erased with the erasure mark, whatever the quantizer set
+       holds.
+     - ``top_qpsk_cores_collapse_n32``, ``top_qam16_cores_collapse_n32``,
+       ``top_qpsk_three_core_collapse_n32`` and
+       ``top_qpsk_cores_collapse_n128``, with the blocks and flagged blocks at
+       the sink compared with ``BLOCKS_DECODED`` and
+       ``BLOCKS_UNCORRECTABLE``; ``combiner_n32`` and ``combiner_n128`` at the
+       edges of the rule
+     - passes
+   * - R34
+     - A core that software stopped still raised ``STATUS.CORE_FAULT`` and
+       the CORE_FAULT interrupt, because the tracker runs on every core.
+     - minor
+     - Both are masked by the active ``CORE_EN`` of the clock in which the
+       fault is reported. Enabling a core that is already faulted raises
+       nothing, and ``STATUS`` shows it.
+     - ``top_qpsk_core_fault_stopped_n32``
+     - passes
+   * - R35
+     - With ``READ_MARGIN`` at 1 every lane writes data clock 0 of the
+       deciding frame in the boundary clock, and the search after a
+       resynchronization started in the next clock, so one more frame than
+       specified was lost at every resynchronization.
+     - minor
+     - The search takes frame starts from the boundary clock on, also at the
+       boundary that ends the delay after synchronization. The model had the
+       same fault and follows the specification now.
+     - ``top_qpsk_resync_boundary_n32``, ``top_qpsk_late_unlock_n32``,
+       ``deskew_n32``
+     - passes
+   * - R36
+     - After a lane's marker frame count jumps ahead for a few frames, a lane
+       that never wrote the start of R-1 still took part in the spread and the
+       overflow, because the read side judged that from a count of starts
+       since lock. One overflow was counted where the rule gives two.
+     - minor
+     - The read side keeps the lane's three newest start counts and looks for
+       R-1 among them, which the specification now states.
+     - ``top_qpsk_count_jump_overflow_n32``,
+       ``top_qpsk_count_jump_overflow_n128``, ``deskew_n32``
+     - passes
+   * - R37
+     - A read whose ``pwdata`` changed between setup and access stopped the
+       simulation in the register checker, although APB4 leaves ``pwdata``
+       free in reads.
+     - minor
+     - The checker holds ``pwdata`` and ``pstrb`` stable in writes only. The
+       testbenches' APB driver moves ``pwdata`` in every read.
+     - ``regs_read_pwdata`` and every case that reads a register
      - passes
 
 Transmit encoder and framer
