@@ -23,7 +23,11 @@ on APB4.
 ```
 
 This is version 1.0, the first release, which the `ID` register reports as
-0xCFEC_0100. Every feature of the release is built, every target is met at full
+0xCFEC_0100, with five mends of its RTL made since (rows R33 to R37 of the
+design review): silent clock words are erased, `STATUS.CORE_FAULT` and its
+interrupt follow the active `CORE_EN`, the read side's search after a
+resynchronization and its late-lane participation follow the specification,
+and the register checker leaves `pwdata` free in reads. Every feature of the release is built, every target is met at full
 size, every block of the reduced build is laid out clean, and no data
 corruption or hang is known. What is not met or not checked is listed under
 Known issues.
@@ -89,10 +93,10 @@ notes.
 | Feature | State | Make target |
 |---|---|---|
 | Ports: 128 complex samples of 8-bit I and Q per core, an enhancement factor per tributary and block, a 1,024-bit AXI4-Stream with `tlast` per frame and `tuser` flags, 32-bit APB4 | built as in Top-level ports of the interface specification | `make test` (every top-level case) |
-| LLR combiner, QPSK and 16QAM max-log demapping, 3-bit soft bits, erasures | built, unit tested, top level in both modulations. Soft bits leave 2 clocks after the sample ports, with no sample delay line. The samples and settings are captured on the free-running clock, and only the output register sits behind the core's clock gate. | `make test` (`combiner_n32`, `combiner_n128`, `combiner_numpy`, `top_qam16_noisy_n128`) |
+| LLR combiner, QPSK and 16QAM max-log demapping, 3-bit soft bits, erasures | built, unit tested, top level in both modulations. Soft bits leave 2 clocks after the sample ports, with no sample delay line. The samples and settings are captured on the free-running clock, and only the output register sits behind the core's clock gate. A clock word whose symbol lanes are all below 8 in magnitude is erased, so a fiber whose cores all collapse leaves flagged blocks from the first silent clock. | `make test` (`combiner_n32`, `combiner_n128`, `combiner_numpy`, `top_qam16_noisy_n128`, `top_qpsk_cores_collapse_n32`, `top_qam16_cores_collapse_n32`, `top_qpsk_three_core_collapse_n32`, `top_qpsk_cores_collapse_n128`) |
 | Channel-quality tracker, EWMA, enhancement-factor correction, core fault with hysteresis, pre-FEC BER estimate | built, unit tested. The factor strobed with a group sets the thresholds of the next group, and a fault in a group that a held set skipped is still erased. `BER_EDGE`, `EWMA_SHIFT` and the fault settings travel down the pipeline with the word they govern, so an apply or `presetn` changes them exactly at its load clock. | `make test` (`combiner_n32`, `combiner_n128`, `top_qpsk_factor_swing_n32`, `top_qpsk_fault_short_group_n32`, `top_qpsk_apb_presetn_tracker_n32`) |
 | Frame aligner, lock and unlock hysteresis, core ID and frame count, one overhead clock in 97 (1.0%) | built, unit tested. Core IDs come only from markers whose alignment word matched and whose ID field checks, so they are found with the default settings at the 16QAM threshold. | `make test` (`aligner_n32`, `aligner_n128`, `aligner_apply_n32`, `top_qam16_core_id_n32`, `model_core_id_qam16_n128`) |
-| Deskew of 2,048 DP symbols (32 clocks in QPSK, 64 in 16QAM), remap, substitution, resynchronization rules | built, unit tested, top level with swap, slip and maximum skew. Every resynchronization is reported to the decoder, which flushes the window. Both edges of the synchronized state are fixed in clocks, and an apply or `CTRL.RESYNC` is checked in every clock from 4 before to 4 after each of them. | `make test` (`deskew_n32`, `deskew_n128`, `top_qpsk_skew_limit_n128`, `top_qpsk_swap_slip_n128`, `top_qpsk_sync_*`, `top_qpsk_stop_idle_n32`, `top_qpsk_stop_idle_n128`) |
+| Deskew of 2,048 DP symbols (32 clocks in QPSK, 64 in 16QAM), remap, substitution, resynchronization rules | built, unit tested, top level with swap, slip and maximum skew. Every resynchronization is reported to the decoder, which flushes the window. Both edges of the synchronized state are fixed in clocks, and an apply or `CTRL.RESYNC` is checked in every clock from 4 before to 4 after each of them. | `make test` (`deskew_n32`, `deskew_n128`, `top_qpsk_skew_limit_n128`, `top_qpsk_swap_slip_n128`, `top_qpsk_sync_*`, `top_qpsk_stop_idle_n32`, `top_qpsk_stop_idle_n128`, `top_qpsk_resync_boundary_n32`, `top_qpsk_count_jump_overflow_n32`, `top_qpsk_count_jump_overflow_n128`) |
 | Cross-core interleaver, four and three cores | built, unit tested, top level with three cores | `make test` (`interleaver_n32`, `interleaver_n128`, `top_qpsk_three_core_n32`, `top_qam16_three_core_n32`) |
 | Window memory, 8 slots of 3 bits a position (393,216 bits at N = 128) | built, unit tested | `make test` (`window_n32`, `window_n128`) |
 | Syndrome store, 8 stores of 128 17-bit entries, XOR updates on every flip | built, equal to the syndromes of the window by proof at 8 by 8 and by assertion at both sizes | `make formal` (`store_invariant`), `make test` (`decoder_*`) |
@@ -101,7 +105,7 @@ notes.
 | Zero-syndrome skip, bank gating, early end | built, bit-exact with the C model. The zero flags are registered, the gating decisions fall on fixed slots, and each bank's clock-gate enable is a flop that leads the read. | `make test` (`decoder_noiseless_n32`, `decoder_idle_n32`, `top_qpsk_target3_n128`), `make formal` (`sched_latency`) |
 | Per-core clock gates of a disabled core | built, unit tested, cover point `c_core_clock_stopped` hit, and every edge of each combiner's gated clock checked against the rule of a stopped core | `make test` (`combiner_n32`) |
 | Deframer, output FIFO, truncation | built, unit tested, top level | `make test` (`output_n32`, `output_n128`), `make formal` (`output_order`) |
-| APB4 registers, shadow configuration, per-core corrected-ones and corrected-zeros counters, uncorrectable-block counters, interrupts | built, unit tested, top level. A drained block and its corrections are counted in one clock, so every snapshot holds the corrections of exactly the blocks it counts. Modulation and core-count changes under traffic pass at both sizes. | `make test` (`regs`, `output_n32`, `top_qpsk_apb_traffic_n32`, `top_qpsk_mode_change_n32`, `top_qpsk_mode_change_n128`, `top_qpsk_core_count_change_n128`) |
+| APB4 registers, shadow configuration, per-core corrected-ones and corrected-zeros counters, uncorrectable-block counters, interrupts | built, unit tested, top level. A drained block and its corrections are counted in one clock, so every snapshot holds the corrections of exactly the blocks it counts. Modulation and core-count changes under traffic pass at both sizes. | `make test` (`regs`, `regs_read_pwdata`, `top_qpsk_core_fault_stopped_n32`, `output_n32`, `top_qpsk_apb_traffic_n32`, `top_qpsk_mode_change_n32`, `top_qpsk_mode_change_n128`, `top_qpsk_core_count_change_n128`) |
 | Resets, each alone in mid-traffic, and an access in the first clock after each | built, top level | `make test` (`top_qpsk_resets_n32`, `top_qpsk_presetn_n32`, `top_qpsk_rst_tready_n32`, `top_qpsk_resets_n128`, `top_qpsk_apb_rst_counters_n32`, `top_qpsk_apb_presetn_tracker_n32`, `top_mix47_resets_n32` to `top_mix62_resets_n128`) |
 | Fixed latency, output order and frames, no bit flipped twice | proved at small sizes, asserted in simulation at both sizes | `make formal`, `make test` |
 
@@ -173,17 +177,17 @@ Every run is described in Synthesis and Layout of the implementation notes.
 
 | Run | Result |
 |---|---|
-| `make elab` on the full, reduced and proof builds | no unintended latch, combinational loop, undriven or multiply driven net, in the CI run of this release |
-| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` on this release | 560,405 cells in 6 min 47 s with its timing and 1.7 GB, +874.0 ps setup at WC and +1,709.9 ps at BC from register to register, and -11.9 ps hold at BC with ideal clocks. The unbuffered `rst_n` input is -769.9 ps at WC before placement. The crossbar's earliest arrival at the lookup's marks inputs is 96.2 ps at BC. |
-| `make synth SYN_BUILD=full SYN_TOP=cfec_top` on the RTL before this release's changes to the deskew read side and the tracker | ran to its end without error. 4,066,092 cells and 93 macros, synthesis in 1 h 27 min 52 s at 10.3 GB and one OpenSTA run per corner (10 min 32 s and 7 min 30 s, 14.5 GB at the most). Every register path meets the clock, +223.4 ps at WC and +1,393.1 ps at BC (the arbiter's budget scan), with ideal clocks, and so does every named path between units that starts at a register. `rst_n` is -6,393.1 ps at WC before it is buffered, and hold is -11.9 ps at BC. |
-| `make synth SYN_BUILD=full SYN_TOP=<unit>`, last run of each unit | every unit meets setup from register to register at both corners. The deskew (49,671 cells and 52 macros, +1,482.9 / +1,981.8 ps) and the tracker (39,521 cells, +1,148.1 / +1,826.0 ps) were synthesized from this release. |
-| `make pnr` | 25 of 25 blocks clean from the RTL of this release and one SDC. The arbiter's select stage (43,578 cells placed, +274.6 / +611.1 ps setup, +73.1 / +40.7 ps hold, 59 min 36 s and 14.7 GB from global routing on) routed clean alone on the machine. The registers, changed only in the `ID` value, are clean again (17,045 cells placed, +698.5 / +833.9 ps setup, +29.7 / +30.2 ps hold, 20 min 5 s and 5.8 GB). The tracker, laid out again from this release's RTL, is clean (44,459 cells placed, +656.0 / +1,405.7 ps setup, +40.4 / +13.3 ps hold, 11.8 GB, 1 h 22 min 44 s of which about 36 min stopped while the eight-core CI ran). The deskew, laid out again from the read side of this release (13,607 cells and 4 macros, +612.5 / +798.0 ps setup, +42.4 / +4.9 ps hold, 38 min 54 s and 5.1 GB), is clean with 15 ps more hold margin at its macros' clock pins in the repair after global routing, and the window's lookup (+758.7 / +858.2 ps, +26.7 / +29.7 ps, 27 min 57 s and 3.2 GB) with its crossbar inputs given 70 ps, three quarters of their earliest arrival of 96.2 ps. The netlists of the 19 blocks laid out before these changes were synthesized again from this release and are identical. |
+| `make elab` on the full, reduced and proof builds | no unintended latch, combinational loop, undriven or multiply driven net, in the `.ci/run` of this version |
+| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` on this version | 560,180 cells, synthesis in 5 min 42 s at 1.7 GB, +890.2 ps setup at WC and +1,717.6 ps at BC from register to register, and -11.9 ps hold at BC with ideal clocks. The unbuffered `rst_n` input is -771.1 ps at WC before placement. The crossbar's earliest arrival at the lookup's marks inputs is 96.2 ps at BC. |
+| `make synth SYN_BUILD=full SYN_TOP=cfec_top` on this version | ran to its end without error. 4,060,203 cells and 93 macros, synthesis in 30 min 1 s at 10.3 GB and one OpenSTA run per corner (4 min 49 s and 4 min 37 s, 14.5 GB at the most), with layouts and tests beside it. Every register path meets the clock, +223.4 ps at WC and +1,393.1 ps at BC (the arbiter's budget scan), with ideal clocks, and so does every named path between units that starts at a register. `rst_n` is -6,368.8 ps at WC before it is buffered, and hold is -11.9 ps at BC. |
+| `make synth SYN_BUILD=full SYN_TOP=<unit>`, last run of each unit | every unit meets setup from register to register at both corners. The combiner (45,980 cells, +1,693.6 / +2,092.4 ps), the registers (15,551 cells, +1,567.8 / +2,020.7 ps) and the deskew (50,434 cells and 52 macros, +1,474.1 / +1,978.4 ps) were synthesized from this version. |
+| `make pnr` | 25 of 25 blocks clean from one SDC. The three blocks whose RTL changed after release 1.0 were laid out again from this version and are clean: the combiner (3,617 cells placed, +1,192.1 / +1,472.7 ps setup, +12.6 / +14.5 ps hold, 9 min 9 s and 2.2 GB), the registers (16,767 cells placed, +628.0 / +807.8 ps setup, +29.7 / +30.9 ps hold, 24 min 29 s and 5.8 GB) and the deskew (13,810 cells and 4 macros, +588.7 / +775.4 ps setup, +23.7 / +4.6 ps hold, 16 min 55 s and 4.9 GB). The other 22 blocks were laid out from release 1.0, whose RTL for them is that of this version except for a new package constant that they do not use. The arbiter's select stage (43,578 cells placed, +274.6 / +611.1 ps setup, +73.1 / +40.7 ps hold, 59 min 36 s and 14.7 GB from global routing on) routed clean alone on the machine. The tracker (44,459 cells placed, +656.0 / +1,405.7 ps setup, +40.4 / +13.3 ps hold) and the window's lookup (+758.7 / +858.2 ps setup, +26.7 / +29.7 ps hold, with its crossbar inputs given 70 ps, three quarters of their earliest arrival of 96.2 ps) are clean as well. |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Full-size top timed only before placement | the whole full-size top of the RTL before this release's last changes (deskew read side and tracker, each synthesized again alone) meets the clock on every register path after synthesis, with ideal clocks and no wire load. The `rst_n` net to about a million flops is unbuffered until placement (-6,393.1 ps at WC), hold at BC is -11.9 ps before hold repair, and no full-size layout exists to close either. |
+| Full-size top timed only before placement | the whole full-size top of this version meets the clock on every register path after synthesis, with ideal clocks and no wire load. The `rst_n` net to about a million flops is unbuffered until placement (-6,368.8 ps at WC), hold at BC is -11.9 ps before hold repair, and no full-size layout exists to close either. |
 | Commit arbiter margin at full size | the worst register path of the whole full-size top is the arbiter's budget scan, with +223.4 ps at WC before placement. In the reduced budget stage's layout the same scan takes 195.4 ps after its input port against 141.1 ps after synthesis (+54.3 ps of wire and placement, more than made up by the capture clock's latency). That path is short and starts at a pin on the die edge, so its ratio does not carry over to the full size, where no layout exists. The scan was not given another stage in this release. |
 | Reduced top hold at BC with ideal clocks | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -11.9 ps of hold slack at BC before placement and clock tree synthesis, which repair hold and run only on the blocks. |
 | Input hold at 75 ps | the SDC's minimum input delay is the smallest clock insertion delay at BC measured in a unit layout before this release (75.0 ps in the hold buffer). The combiner's clean layout measured 65.2 ps to its earliest flop, below it. The window's lookup takes its marks through the crossbar, so the SDC adds 70 ps to those ports only, three quarters of their earliest arrival from any start (96.2 ps at BC in `make synth SYN_BUILD=reduced SYN_TOP=cfec_top`, ideal clocks and no wires). |
@@ -203,4 +207,9 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Lost rule while core IDs are pending | a lane that is locked and in time but has no accepted core ID yet is not usable, so its frames count as lost (Deskew and lane reorder in the specification). After a change of modulation or core count, a `LOST_FRAMES` below `ID_PERSIST` therefore resynchronizes the read side while the IDs are being accepted. Those frames are erased either way, so only `RESYNCS` and the `RESYNC` interrupt show it. A rule that counts such lanes as usable was tried in the read side and the model. The two still differed on `RESYNCS` in 24 cases after a mode or core-count change, the cause was not traced, and the release keeps the read side's rule. |
 | Counters across a lone datapath reset | the model does not time the design's drain, so the blocks that `rst_n` cuts short are found from the design's `BLOCKS_DECODED` in the first snapshot after the reset, which must lie at most four blocks below the model's count. The decoder counters are then compared exactly at every snapshot, `FRAMES_OUT` within the two clocks before it, and every counter exactly at the end of the case (`top_qpsk_apb_rst_counters_n32`). |
 | Drawn mixes and resets | mixes 1 to 46 draw no reset. Mixes 47 to 62 draw one `rst_n` and one `presetn` each but no APB traffic, and at most one reset of a mix is timed from a resynchronization. A case with a reset skips the comparison of the counters and `IRQ_RAW` at its end, so counters across `rst_n` are compared only by `top_qpsk_apb_rst_counters_n32`. The reset offsets are placed from predicted frame ends that ignore idle clocks, so a reset can land a few clocks from its drawn offset, and the run prints where it fell. |
+| Cores frozen at a constellation point | the silent-word rule catches collapsed samples below 8 in magnitude. Samples that every core holds at one constellation point (a frozen equalizer) are not silent and give constant bits, and where those bits form the all-zero or the all-ones braid, both of them codewords, the blocks leave unflagged until the aligners unlock after `UNLOCK_CNT` missed alignment words. This was found by reasoning and is not tested. |
+| Core-fault mask at an apply's load clock | the specification gives the clock of the mask (Core faults and BER). `top_qpsk_core_fault_stopped_n32` reads `STATUS` and `IRQ_RAW` a frame before the apply and two frames after its load, so a fault that enters in the load clock itself is checked by no test in `dv/tests.list`. |
+| Search and an apply at a resynchronizing boundary | the specification does not say whether a frame start written in the load clock of an apply at the boundary of a resynchronizing decision is judged with the old or the new `CORE_EN` by the search that follows. The model takes the new set, and no case places a start there. |
+| Participation history | the read side looks for the start of R-1 among a lane's three newest starts (Deskew and lane reorder in the specification). A lane whose markers give two wrong counts that pass their check, or that runs more than a frame ahead, can drop out of the late-lane rule where an unbounded history would keep it. |
+| APB checks left out | the register checker does not require `pprot` stable from setup to access or `pstrb` low in reads, and the gate-level reset testbench drives `pwdata` at zero in its reads. |
 | Faults that the mutant tests miss outside the table | among faults tried by hand beside the drawn rows, setting the budget stage's decode valid in reset survives `arbiter_n32`, because that bit drives only a port that the flip-order harness reads. `proof_n8` never checks the store's `lookup_touched` or `store_zero` outputs, so faults there are caught only by `decoder_errors_n32`, which the drawing script now names as their test. |
