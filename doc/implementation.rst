@@ -401,6 +401,11 @@ Runs
      - Memory macros
      - Worst setup slack WC / BC
      - Time / peak memory
+   * - ``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``, this version
+     - 560,180
+     - 6 fakeregfile_128x64
+     - +890.2 / +1,717.6 ps
+     - 5 min 42 s / 1.7 GB
    * - ``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``, release 1.0
      - 560,405
      - 6 fakeregfile_128x64
@@ -546,7 +551,14 @@ Runs
      - none
      - +1,148.1 / +1,826.0 ps
      - 1 min 30 s / 0.4 GB
-   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_combiner`` (one of 4)
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_combiner`` (one of 4),
+       silent words
+     - 45,980
+     - none
+     - +1,693.6 / +2,092.4 ps
+     - 3 min 7 s / 1.1 GB
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_combiner`` (one of 4),
+       release 1.0
      - 39,358
      - none
      - +1,831.4 / +2,159.4 ps
@@ -556,6 +568,13 @@ Runs
      - none
      - +1,549.3 / +2,024.0 ps
      - 3 min 32 s / 0.4 GB
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_deskew``, search from the
+       boundary clock and three start counts
+     - 50,434
+     - 52 fakeregfile_128x64
+     - +1,474.1 / +1,978.4 ps. From port to port +645.2 ps at WC
+       (``cfg.three_core`` to ``frame_boundary``).
+     - 41 s / 0.4 GB
    * - ``make synth SYN_BUILD=full SYN_TOP=cfec_deskew``, edges of the
        synchronized state
      - 49,671
@@ -578,7 +597,12 @@ Runs
      - 17 fakeregfile_128x64
      - +1,664.8 / +2,105.5 ps
      - 35 s / 0.3 GB
-   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_regs``
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_regs``, core-fault mask
+     - 15,551
+     - none
+     - +1,567.8 / +2,020.7 ps
+     - 33 s / 0.3 GB
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_regs``, release 1.0
      - 15,583
      - none
      - +1,673.8 / +2,076.9 ps
@@ -591,10 +615,10 @@ load average of 35 to 48. Times cover synthesis, and the timing steps take a
 few minutes more (3 to 14 for the reduced top).
 
 Slack is taken over register paths. The paths from the reset inputs are left
-out, because the resets are unbuffered until placement (-769.9 ps at WC from
-``rst_n`` in the reduced top of this release, -784.7 ps in the previous
+out, because the resets are unbuffered until placement (-771.1 ps at WC from
+``rst_n`` in the reduced top of this version, -769.9 ps in release 1.0, -784.7 ps in the previous
 release candidate, and -1,394.9 / +306.1 ps in an earlier reduced-top run). Hold slack with ideal clocks is +37.9 ps at WC and
--11.9 ps at BC in the reduced top of this release. Placement and clock tree
+-11.9 ps at BC in the reduced top of this version. Placement and clock tree
 synthesis repair hold, and the reduced top is never laid out whole.
 
 Port budgets
@@ -750,6 +774,21 @@ SYN_TOP=cfec_top`` ran to its end without error:
   payload shift +1,537.0 ps and ``enh_strobe`` to the quantizer set loads
   +1,296.7 ps. There is no path from the commit registers to the store zero
   flags.
+
+The seventh run took the RTL of this version (silent words, the core-fault
+mask and the read side's search and participation) beside two layouts and
+test builds, and ran to its end without error. Synthesis took 30 min 1 s at
+10.3 GB and gave 4,060,203 cells with the same 93 macros, and the OpenSTA runs
+took 4 min 49 s at WC and 4 min 37 s at BC, 14.5 GB at the most. The worst
+register paths are those of the sixth run, +223.4 ps at WC and +1,393.1 ps at
+BC in the budget scan. ``rst_n`` is -6,368.8 ps at WC and -1,670.6 ps at BC
+before it is buffered, and hold is +37.9 ps at WC and -11.9 ps at BC with ideal
+clocks. At WC the named paths between units are the store read selects
++926.8 ps, the arbiter's select loop +1,622.9 ps, the arbiter to the window
+flip states +1,770.3 ps, the select to the slot flip registers +1,132.7 ps,
+the deframer payload shift +1,532.5 ps and ``enh_strobe`` to the quantizer set
+loads +1,317.3 ps. The silence compares take the combiner from 39,358 to 45,980
+cells in its unit synthesis.
 
 The named paths of the two store and arbiter unit groups match no cells in the
 top, because they name the units' own ports. Cells per unit of this run are in
@@ -1312,15 +1351,15 @@ input delay, and the lookup's crossbar inputs with 145 ps.
      - 0
      - 0
      - 6 min 34 s / 1.3 GB
-   * - ``cfec_combiner``
-     - 3,708
-     - 412 um²
+   * - ``cfec_combiner`` (silent words)
+     - 3,617
+     - 404 um²
      - 46%
-     - +1,185.8 / +1,455.5 ps
-     - +10.7 / +13.4 ps
+     - +1,192.1 / +1,472.7 ps
+     - +12.6 / +14.5 ps
      - 0
      - 0
-     - 25 min 58 s / 3.4 GB
+     - 9 min 9 s / 2.2 GB
    * - ``cfec_aligner``
      - 6,379
      - 904 um²
@@ -1366,15 +1405,15 @@ input delay, and the lookup's crossbar inputs with 145 ps.
      - 0
      - 0
      - 14 min 59 s / 2.9 GB
-   * - ``cfec_regs`` (version 1.0 in ``ID``)
-     - 17,045
-     - 2,331 um²
+   * - ``cfec_regs`` (core-fault mask)
+     - 16,767
+     - 2,295 um²
      - 42%
-     - +698.5 / +833.9 ps
-     - +29.7 / +30.2 ps
+     - +628.0 / +807.8 ps
+     - +29.7 / +30.9 ps
      - 0
      - 0
-     - 20 min 5 s / 5.8 GB
+     - 24 min 29 s / 5.8 GB
    * - ``cfec_synd_store_slot``
      - 26,335
      - 2,977 um²
@@ -1402,15 +1441,15 @@ input delay, and the lookup's crossbar inputs with 145 ps.
      - 0
      - 0
      - 1 h 22 min 44 s, about 36 min of it stopped / 11.8 GB
-   * - ``cfec_deskew`` (read side with the edges of the synchronized state)
-     - 13,607 and 4 macros
-     - 2,734 um²
-     - 44%
-     - +612.5 / +798.0 ps
-     - +42.4 / +4.9 ps
+   * - ``cfec_deskew`` (search from the boundary clock, three start counts)
+     - 13,810 and 4 macros
+     - 2,782 um²
+     - 43%
+     - +588.7 / +775.4 ps
+     - +23.7 / +4.6 ps
      - 0
      - 0
-     - 38 min 54 s / 5.1 GB
+     - 16 min 55 s / 4.9 GB
 
 The store slot's detailed routing was stopped twice by the out-of-memory
 killer (at 6.2 and 7.8 GB) and taken up again from its global routing result
@@ -1418,14 +1457,16 @@ with the same flow call, timing step and report script, so its run time and
 memory count from global routing on. Its routing started from 6,076 faults
 and was clean after the fourth iteration.
 
-The rows marked as earlier runs come from the previous release candidate,
-whose RTL and config for those blocks are the same as this release's. Every
-other row was laid out with ``make pnr PNR_TOPS=<block>`` from the RTL of this
-release, except the combiner, which was laid out from the same combiner RTL
-before the other changes of this release were merged. The runs took one to
-three threads each, three to seven at a time
-beside a full-size synthesis, CI runs and test builds, at a load average of 8
-to 30, so their run times are those of a loaded machine.
+The rows marked as earlier runs come from the release candidate before
+release 1.0, whose RTL and config for those blocks are the same as this
+version's. The combiner, the registers and the deskew were laid out with
+``make pnr PNR_TOPS=<block>`` from this version's RTL, three threads each, two
+at a time beside the full-size synthesis and test builds. Every other row was
+laid out from the RTL of release 1.0, which for those blocks differs from this
+version only by a package constant that they do not use. Those runs took one
+to three threads each, three to seven at a time beside a full-size synthesis,
+CI runs and test builds, at a load average of 8 to 30, so their run times are
+those of a loaded machine.
 
 Three blocks needed a setup of their own in ``syn/config.mk``:
 
@@ -1462,10 +1503,9 @@ but do not toggle. The latency stays at 2 clocks. Its layout then needed 272
 hold buffers and measured 65.2 ps of BC clock latency to its earliest flop
 (``capture_qam``), below the 75 ps of the SDC.
 
-The silent-word check was added to the combiner after that layout, and the
-combiner has not been synthesized or laid out since. The check reads the
-capture registers and loads only the erasure register, which runs on the
-free-running clock, so it adds no path into a gated register.
+The silent-word check reads the capture registers and loads only the erasure
+register, which runs on the free-running clock, so it adds no path into a
+gated register.
 
 The minimum input delay of the SDC was 20 ps at first, then 250 ps, then
 100 ps and now 75 ps. Every row above was made with 75 ps.
