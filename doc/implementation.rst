@@ -279,7 +279,7 @@ The reset testbench holds both resets low for 16 clocks with idle inputs and
 then requires ``tvalid``, ``tlast``, ``tuser``, ``tkeep`` and the status
 outputs to be 0 or 1 on each of the 256 clocks from the release, and on the
 reduced top also ``pready``, ``pslverr`` and ``irq``. The output stage
-(``make gate GATE_TOP=cfec_output_stage``) and the reduced top of this release
+(``make gate GATE_TOP=cfec_output_stage``) and the reduced top of this version
 (``make gate``) pass from the first clock after the release. A reduced netlist
 made before the output register's flags were reset failed with ``tlast`` and
 ``tuser`` unknown on all 256 clocks, as it should.
@@ -290,7 +290,9 @@ passed 48 frames and 2,755 beats bit for bit, with at most 172 clocks of
 latency. The build and run took about 25 minutes on two cores beside a CI
 run. On the netlist of release 1.0, with the read side's new edges, the
 tracker's carried settings and the new ``ID``, ``make gate`` passed both checks
-with the same figures in 9 min 53 s after its synthesis, beside a layout.
+with the same figures in 9 min 53 s after its synthesis, beside a layout. On
+the netlist of this version it passed both again with the same figures, in
+12 min 25 s after its synthesis, beside a CI run.
 
 Full-size arbiter testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -159,7 +159,7 @@ Threshold sweep of the implementation notes.
 | Line, branch and cover-point coverage of the N = 32 and unit runs | 538 of 539 lines, 844 of 846 branches and all 86 planned cover points, with `c_budget_drop` excluded with its reason. A waiver whose text has moved fails the target. | `make coverage` |
 | Mutants, 33 deliberate test bugs in `mutants/ci.list` (m05, m11, m23 and m31 to m35 dropped, m36 to m41 drawn) | 33 passed in the eight-core `.ci/run` of this release: 32 killed by their tests and m14 proved equivalent with eqy (`mutants/m14.eqy`). None is waived. m39 to m41 (drawn from the blocks split out of the arbiter, the window and the store) added 109 s of build and run time, measured beside other builds. | `make mutants` |
 | Synthesized output stage (N = 32) started from X in Icarus | every control output known from the first clock after reset | `make gate GATE_TOP=cfec_output_stage` |
-| Synthesized reduced top of this release started from X in Icarus | every control output known from the first clock after reset (run on this release, 9 min 53 s after its synthesis) | `make gate` |
+| Synthesized reduced top of this version started from X in Icarus | every control output known from the first clock after reset (`make gate` took 12 min 25 s after the synthesis, with both of its checks) | `make gate` |
 | The same netlist against the C model in Verilator on `qpsk_noisy_n32` | passes, 48 frames and 2,755 beats bit for bit, at most 172 clocks of latency | `make gate` |
 
 The proof times are given in Formal proofs, and the gate-level checks are
