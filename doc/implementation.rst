@@ -212,6 +212,19 @@ before the other targets.
      - not recorded
      - 1 h 4 min 45 s
      -
+   * - ``.ci/run`` on this version, the first five minutes beside a
+       gate-level run. ``make coverage`` failed on the read side's waiver,
+       whose line had moved.
+     - 8
+     - not recorded
+     - 21 min 32 s
+     -
+
+In the eight-core run of this version ``make test`` passed 233 cases in 825 s
+on seven cores and 13 GB with ``make lint`` beside it, and ``make elab`` ran
+after it, because less than 20 GB was free at the start. ``make formal`` and
+``make mutants`` (33 rows) passed. After the read side's waiver was moved with
+its line, ``make coverage`` was repeated on the same data and passed.
 
 In the eight-core run of release 1.0 ``make test`` passed 224 cases in 852 s
 on six cores and 7 GB, with ``make lint`` and ``make elab`` beside it. In the

@@ -83,8 +83,9 @@ notes.
 
 | Run | Cores | Wall time |
 |---|---|---|
-| `.ci/run` on this release, with no other work running (a stopped layout held 1.2 GB) | 8 | 18 min 51 s, every target passed |
-| `taskset -c 0,1 .ci/run` on this release, with layouts, syntheses and a gate-level run on the other six cores | 2 | 1 h 4 min 45 s, every target passed (`make test` 219 cases in 52 min 43 s, the five `decoder_*_n128` cases going to `make test-full` on fewer than four cores) |
+| `.ci/run` on this version, the first five minutes beside a gate-level run | 8 | 21 min 32 s. Every target passed but `make coverage`, which failed on a waiver whose line had moved; with the waiver moved, `make coverage` on the same data passed |
+| `.ci/run` on release 1.0, with no other work running (a stopped layout held 1.2 GB) | 8 | 18 min 51 s, every target passed |
+| `taskset -c 0,1 .ci/run` on release 1.0, with layouts, syntheses and a gate-level run on the other six cores | 2 | 1 h 4 min 45 s, every target passed (`make test` 219 cases in 52 min 43 s, the five `decoder_*_n128` cases going to `make test-full` on fewer than four cores) |
 | `.ci/run` in the CI that landed the version before this release | 8 | 18 min 52 s |
 | `taskset -c 0,1 .ci/run` on an earlier version, with a synthesis and test builds on the other cores | 2 | 1 h 27 min 3 s |
 
@@ -156,8 +157,8 @@ Threshold sweep of the implementation notes.
 | Drain a fixed 15 clocks (RETIRE_SLOT + 2) after each completing write or forced shift, scheduler at N = 32 | proved by abc pdr | `make formal` |
 | Output stage at N = 8, beats and frames in order through backpressure, truncation and both resets | proved by k-induction (depth 5) | `make formal` |
 | No position flipped twice, commit arbiter and syndrome store at N = 16 | proved by k-induction (depth 3), and the harness runs in Verilator with random inputs | `make formal`, `make test` (`flip_order_n16`) |
-| Line, branch and cover-point coverage of the N = 32 and unit runs | 538 of 539 lines, 844 of 846 branches and all 86 planned cover points, with `c_budget_drop` excluded with its reason. A waiver whose text has moved fails the target. | `make coverage` |
-| Mutants, 33 deliberate test bugs in `mutants/ci.list` (m05, m11, m23 and m31 to m35 dropped, m36 to m41 drawn) | 33 passed in the eight-core `.ci/run` of this release: 32 killed by their tests and m14 proved equivalent with eqy (`mutants/m14.eqy`). None is waived. m39 to m41 (drawn from the blocks split out of the arbiter, the window and the store) added 109 s of build and run time, measured beside other builds. | `make mutants` |
+| Line, branch and cover-point coverage of the N = 32 and unit runs | 546 of 546 lines, 847 of 848 branches and all 89 planned cover points, with `c_budget_drop` excluded with its reason. A waiver whose text has moved fails the target. | `make coverage` |
+| Mutants, 33 deliberate test bugs in `mutants/ci.list` (m05, m11, m23 and m31 to m35 dropped, m36 to m41 drawn) | 33 passed in the eight-core `.ci/run` of this version: 32 killed by their tests and m14 proved equivalent with eqy (`mutants/m14.eqy`). None is waived. m39 to m41 (drawn from the blocks split out of the arbiter, the window and the store) added 109 s of build and run time, measured beside other builds. | `make mutants` |
 | Synthesized output stage (N = 32) started from X in Icarus | every control output known from the first clock after reset | `make gate GATE_TOP=cfec_output_stage` |
 | Synthesized reduced top of this version started from X in Icarus | every control output known from the first clock after reset (`make gate` took 12 min 25 s after the synthesis, with both of its checks) | `make gate` |
 | The same netlist against the C model in Verilator on `qpsk_noisy_n32` | passes, 48 frames and 2,755 beats bit for bit, at most 172 clocks of latency | `make gate` |
