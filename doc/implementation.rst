@@ -212,6 +212,12 @@ before the other targets.
      - not recorded
      - 1 h 4 min 45 s
      -
+   * - ``taskset -c 0,1 .ci/run`` on this version, stopped after 59 min in
+       ``make test`` with 164 cases passed and none failed
+     - 2
+     - about 2
+     - not finished
+     -
    * - ``.ci/run`` on this version, the first five minutes beside a
        gate-level run. ``make coverage`` failed on the read side's waiver,
        whose line had moved.
