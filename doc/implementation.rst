@@ -212,8 +212,8 @@ before the other targets.
      - not recorded
      - 1 h 4 min 45 s
      -
-   * - ``taskset -c 0,1 .ci/run`` on this version, stopped after 59 min in
-       ``make test`` with 164 cases passed and none failed
+   * - ``taskset -c 0,1 .ci/run`` on this version, stopped after about 60 min in
+       ``make test`` with 168 cases passed and none failed
      - 2
      - about 2
      - not finished

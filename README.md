@@ -193,7 +193,7 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Reduced top hold at BC with ideal clocks | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -11.9 ps of hold slack at BC before placement and clock tree synthesis, which repair hold and run only on the blocks. |
 | Input hold at 75 ps | the SDC's minimum input delay is the smallest clock insertion delay at BC measured in a unit layout before this release (75.0 ps in the hold buffer). The combiner's clean layout measured 65.2 ps to its earliest flop, below it. The window's lookup takes its marks through the crossbar, so the SDC adds 70 ps to those ports only, three quarters of their earliest arrival from any start (96.2 ps at BC in `make synth SYN_BUILD=reduced SYN_TOP=cfec_top`, ideal clocks and no wires). |
 | Port budgets between units | every block is laid out with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The store's fill and decode blocks hold no register, and the window's drain and lookup blocks pass a few signals straight through, so those paths cross several blocks. The paths between units are timed only in the whole full-size top before placement. |
-| CI time on two cores | the requirements aim at half an hour for the six targets. This version meets it on eight cores (21 min 32 s). A `taskset -c 0,1 .ci/run` of this version on a clean clone, started while the machine was otherwise idle, had passed 164 cases of `make test` and failed none after 59 min, and was stopped there to land, so its whole time is not measured. Release 1.0 took 1 h 4 min 45 s on two cores, most of it the Verilator builds and `make test` on one job while `make lint` and `make elab` take the other core. The time was not cut further in this release. |
+| CI time on two cores | the requirements aim at half an hour for the six targets. This version meets it on eight cores (21 min 32 s). A `taskset -c 0,1 .ci/run` of this version on a clean clone, started while the machine was otherwise idle, had passed 168 cases of `make test` and failed none after about 60 min, and was stopped there to land, so its whole time is not measured. Release 1.0 took 1 h 4 min 45 s on two cores, most of it the Verilator builds and `make test` on one job while `make lint` and `make elab` take the other core. The time was not cut further in this release. |
 | Known-issue cases in CI | none. Every case in `dv/tests.list` is expected to pass. |
 | Excluded cover point | `c_budget_drop` cannot be reached at N = 32, and the full-size cases that reach it are built without coverage. It is excluded in `dv/coverage_waivers.txt` with this reason, and `make coverage` prints it. |
 | Mutants | m23 and m32 to m35 left the table because they did not build (their faults trip the elaboration check of the three-core gearbox) and m31 because its line is gone. m05 and m11 left it because their lines are gone. |
