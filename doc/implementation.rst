@@ -215,7 +215,7 @@ before the other targets.
    * - ``taskset -c 0,1 .ci/run`` on this version, stopped after about 60 min in
        ``make test`` with 168 cases passed and none failed
      - 2
-     - about 2
+     - not recorded
      - not finished
      -
    * - ``.ci/run`` on this version, the first five minutes beside a
