@@ -20,6 +20,7 @@ module cfec_top_tb;
   localparam logic [11:0] ADDR_CFG_QUANT = 12'h01C;
   localparam logic [11:0] ADDR_CFG_FAULT = 12'h020;
   localparam logic [11:0] ADDR_IRQ_RAW = 12'h080;
+  localparam logic [11:0] ADDR_IRQ_EN = 12'h084;
   localparam logic [11:0] ADDR_IRQ_STATUS = 12'h088;
   localparam logic [11:0] ADDR_CORR_ONES = 12'h100;
   localparam logic [11:0] ADDR_CORR_ZEROS = 12'h120;
@@ -869,9 +870,7 @@ module cfec_top_tb;
   // With +core_fault_check IRQ_EN holds CORE_FAULT alone from the start, and
   // irq must stay low while the model has no CORE_FAULT pending. STATUS and
   // IRQ_RAW are read a frame before the case's apply and two frames after its
-  // load, away from the clocks where the active CORE_EN changes, because the
-  // specification gives no clock for the mask there.
-  localparam logic [11:0] ADDR_IRQ_EN = 12'h084;
+  // load, away from the clocks where the active CORE_EN changes.
   localparam logic [31:0] IRQ_CORE_FAULT = 32'h10;
   localparam logic [31:0] STATUS_CORE_FAULT = 32'h0F00;
 
