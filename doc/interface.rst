@@ -930,7 +930,13 @@ taken:
   of F+1 governs the search and every frame from F+1 on, and the read time of
   F+1 stays as the synchronization fixed it. An apply that loads in that
   boundary clock is a load at a frame boundary, so F+1 is decided and read
-  with the old set.
+  with the old set. A frame start that is written in the load clock, or after
+  it from samples that entered before the load, may be judged by the search
+  with either ``CORE_EN``, the one before the load or the one after it. The
+  design judges it with the one before, the set its samples entered with, so
+  it takes such a start from a core that the apply stops. A core that the
+  apply enables writes no start in those clocks, because its aligner starts
+  in hunt.
 
 For example, take a run without idle clocks in which the frame boundary that
 precedes the read time of F+1 is clock 1000. The read side is synchronized

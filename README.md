@@ -210,7 +210,6 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Drawn mixes and resets | mixes 1 to 46 draw no reset. Mixes 47 to 62 draw one `rst_n` and one `presetn` each but no APB traffic, and at most one reset of a mix is timed from a resynchronization. A case with a reset skips the comparison of the counters and `IRQ_RAW` at its end, so counters across `rst_n` are compared only by `top_qpsk_apb_rst_counters_n32`. The reset offsets are placed from predicted frame ends that ignore idle clocks, so a reset can land a few clocks from its drawn offset, and the run prints where it fell. |
 | Cores frozen at a constellation point | the silent-word rule catches collapsed samples below 8 in magnitude. Samples that every core holds at one constellation point (a frozen equalizer) are not silent and give constant bits, and where those bits form the all-zero or the all-ones braid, both of them codewords, the blocks leave unflagged until the aligners unlock after `UNLOCK_CNT` missed alignment words. This was found by reasoning and is not tested. |
 | Core-fault mask at an apply's load clock | the specification gives the clock of the mask (Core faults and BER). `top_qpsk_core_fault_stopped_n32` reads `STATUS` and `IRQ_RAW` a frame before the apply and two frames after its load, so a fault that enters in the load clock itself is checked by no test in `dv/tests.list`. |
-| Search and an apply at a resynchronizing boundary | the specification does not say whether a frame start written in the load clock of an apply at the boundary of a resynchronizing decision is judged with the old or the new `CORE_EN` by the search that follows. The model takes the new set, and no case places a start there. |
 | Participation history | the read side looks for the start of R-1 among a lane's three newest starts (Deskew and lane reorder in the specification). A lane whose markers give two wrong counts that pass their check, or that runs more than a frame ahead, can drop out of the late-lane rule where an unbounded history would keep it. |
 | APB checks left out | the register checker does not require `pprot` stable from setup to access or `pstrb` low in reads, and the gate-level reset testbench drives `pwdata` at zero in its reads. |
 | Faults that the mutant tests miss outside the table | among faults tried by hand beside the drawn rows, setting the budget stage's decode valid in reset survives `arbiter_n32`, because that bit drives only a port that the flip-order harness reads. `proof_n8` never checks the store's `lookup_touched` or `store_zero` outputs, so faults there are caught only by `decoder_errors_n32`, which the drawing script now names as their test. |
