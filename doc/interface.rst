@@ -197,8 +197,8 @@ A clock word of a core is silent when every I and Q value of the core's symbol
 lanes, in both polarizations, has \|y\| < SILENT_EDGE = 8. A silent word is
 erased with the erasure mark, whatever the quantizer set holds. Zero samples
 demap to hard zeros, and an all-zero braid is a codeword, so without this rule
-blocks of a fiber whose cores all collapse would retire with zero syndromes and
-leave unflagged until the tracker faults the cores, about a frame later.
+the blocks of a fiber whose cores all collapse inside a frame would retire with
+zero syndromes and leave unflagged up to the next alignment word.
 Traffic at any usable noise level never gives a silent word.
 
 The max-log LLR of a bit with sample y, per real dimension and noise variance
@@ -565,8 +565,13 @@ A block is flagged uncorrectable when any of these holds:
 
 A pair that was never decoded has no retirement check. The two blocks around
 it are flagged by the last rule. Every block that is not flagged must equal
-the transmitted block. Beyond the code's correcting power, a miscorrection can
-leave a wrong block unflagged.
+the transmitted block, with two limits. Beyond the code's correcting power, a
+miscorrection can leave a wrong block unflagged. And when the samples of every
+enabled core freeze inside a frame whose alignment words matched, at values
+whose bits form a codeword braid, the blocks of that frame that are filled only
+from samples after the freeze can leave unflagged and wrong, because until the
+next alignment word nothing tells them from a legitimate stream. The frames
+from that alignment word on are erased (see Frame aligner).
 
 Early end: when ``GATE_EN`` is set and the zero flags of all five active
 stores show zero at any slot from RETIRE_SLOT on, no further reads are issued
@@ -722,7 +727,12 @@ symbol of the active modulation and D from the active core count.
 
 In lock the aligner emits the data clocks of each frame realigned to clock
 boundaries, with a frame-start mark on data clock 0 and the erasure mark of the
-combiner. It decodes the lane marker of every frame. A marker whose check
+combiner. A frame whose alignment word missed in lock is not framed data: all
+its data clocks are emitted as erased soft bits with the erasure mark. Its
+frame-start mark and its marker count as for a frame that matched. Samples
+that freeze on every core at values whose bits form a codeword braid (the
+all-zero and all-ones braids among them) are thus flagged from the first
+frame whose alignment word they miss. It decodes the lane marker of every frame. A marker whose check
 field is right gives the frame count, and otherwise the count is the previous
 one plus one. Until the first right check after locking, the lane has no frame
 count and the deskew does not use it.

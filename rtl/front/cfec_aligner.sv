@@ -306,6 +306,7 @@ module cfec_aligner
   logic                          frame_found;
   logic         [  OFFSET_W-1:0] found_offset;
   logic                          lost;
+  logic                          frame_missed;  // the frame being emitted missed its word
   logic                          emit;
 
   assign any_match = node_found[OFFSET_W][0];
@@ -332,8 +333,12 @@ module cfec_aligner
       qam_before   <= 1'b0;
       three_before <= 1'b0;
       lost         <= 1'b0;
+      frame_missed <= 1'b0;
     end else begin
       lost <= 1'b0;
+      if (frame_found) begin
+        frame_missed <= state == LOCK && !expected_match;
+      end
 
       // A stop too short for the local reset still ends the lock, because
       // the samples of its clocks are lost
@@ -504,10 +509,12 @@ module cfec_aligner
     end
   end
 
+  // A frame whose alignment word missed in lock is not framed data, so its
+  // data clocks leave erased
   always_ff @(posedge gated_clk) begin
-    erased_b <= previous_erased || (frame_offset != '0 && erased_3);
+    erased_b <= previous_erased || (frame_offset != '0 && erased_3) || frame_missed;
     fine_b   <= shift_pairs[FINE_W-1:0];
-    coarse_b <= coarse_next;
+    coarse_b <= frame_missed ? '0 : coarse_next;
   end
 
   // FINE SHIFT AND LANE OUTPUT
