@@ -798,16 +798,20 @@ static void produce_frame(cfec_chain_t *chain, const cfec_read_frame_t *read, in
     int erased[CFEC_MAX_N_FRONT * CFEC_MAX_N_FRONT / 64];
     int p = read->source[l];
     long unlocked = LONG_MAX;
+    int matched = 1;
     if (p >= 0) {
       int k = read->record[l];
-      if (k >= 0 && k < chain->aligner[p].frame_total) unlocked = chain->aligner[p].frames[k].unlocked;
+      if (k >= 0 && k < chain->aligner[p].frame_total) {
+        unlocked = chain->aligner[p].frames[k].unlocked;
+        matched = chain->aligner[p].frames[k].matched;
+      }
     }
     for (int d = 0; d < data_clocks; d++) {
       int have = 0;
       if (p >= 0) {
         const cfec_symbol_stream_t *stream = &chain->stream[p];
         long written = data_clock_written(chain, stream, read->lane_modulation[l], read->start[l], d);
-        have = written < unlocked &&
+        have = matched && written < unlocked &&
                cfec_frame_data_clock(geometry, read->lane_modulation[l], stream, read->start[l], d,
                                      soft, erased) == 0;
       }

@@ -472,6 +472,7 @@ static void record_frame(cfec_aligner_t *aligner, const cfec_config_t *config,
   frame->frame_count = aligner->frame_count;
   frame->core_id = aligner->accepted_id;
   frame->lock_epoch = aligner->lock_epoch;
+  frame->matched = matched;
   frame->data_clock = cfec_data_clock_written(geometry, modulation, stream, start, 0);
 }
 
