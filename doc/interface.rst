@@ -566,12 +566,13 @@ A block is flagged uncorrectable when any of these holds:
 A pair that was never decoded has no retirement check. The two blocks around
 it are flagged by the last rule. Every block that is not flagged must equal
 the transmitted block, with two limits. Beyond the code's correcting power, a
-miscorrection can leave a wrong block unflagged. And when the samples of every
+miscorrection can leave a wrong block unflagged. When the samples of every
 enabled core freeze inside a frame whose alignment words matched, at values
-whose bits form a codeword braid, the blocks of that frame that are filled only
-from samples after the freeze can leave unflagged and wrong, because until the
-next alignment word nothing tells them from a legitimate stream. The frames
-from that alignment word on are erased (see Frame aligner).
+whose bits form a codeword braid (all zeros or all ones, for example), the
+blocks of that frame that are filled only from samples after the freeze can
+leave unflagged and wrong, because until the next alignment word nothing tells
+them from a legitimate stream. The frames from that alignment word on are
+erased (see Frame aligner).
 
 Early end: when ``GATE_EN`` is set and the zero flags of all five active
 stores show zero at any slot from RETIRE_SLOT on, no further reads are issued
@@ -727,12 +728,9 @@ symbol of the active modulation and D from the active core count.
 
 In lock the aligner emits the data clocks of each frame realigned to clock
 boundaries, with a frame-start mark on data clock 0 and the erasure mark of the
-combiner. A frame whose alignment word missed in lock is not framed data: all
-its data clocks are emitted as erased soft bits with the erasure mark. Its
-frame-start mark and its marker count as for a frame that matched. Samples
-that freeze on every core at values whose bits form a codeword braid (the
-all-zero and all-ones braids among them) are thus flagged from the first
-frame whose alignment word they miss. It decodes the lane marker of every frame. A marker whose check
+combiner. A frame whose alignment word missed in lock keeps its frame-start
+mark, and all its data clocks are emitted as erased soft bits with the erasure
+mark. The aligner decodes the lane marker of every frame. A marker whose check
 field is right gives the frame count, and otherwise the count is the previous
 one plus one. Until the first right check after locking, the lane has no frame
 count and the deskew does not use it.
@@ -859,8 +857,9 @@ The deskew counts time in valid clocks. These rules fix the edges:
   came before the read time of R.
 - A lane is usable for frame R when it is enabled, locked for R and in time
   for R, and its accepted core ID maps it to a logical lane without an
-  ``ID_ALARM``. A frame that is read with no usable lane is lost, so every
-  logical lane of it is substituted.
+  ``ID_ALARM``. A lane that missed the alignment word of R and stayed locked
+  is still usable for R. A frame that is read with no usable lane is lost, so
+  every logical lane of it is substituted.
 - The lost rule resynchronizes at the decision of frame R when the last
   ``LOST_FRAMES`` frames read before R were all lost and were all read since
   the last synchronization. ``LOST_FRAMES`` at 0 acts as 1. A lane that is
