@@ -7,7 +7,8 @@ flow on ASAP7 synthesizes and lays it out from one config (``syn/config.mk``)
 and one SDC (``syn/constraints.sdc``). The product's figures come from the full
 size (N = 128). Layout runs on the reduced build (N = 32, 20 engines), one unit
 at a time. Each figure below names the make target that measured it, or says
-how it was taken outside the make targets.
+how it was taken outside the make targets. Every run below took its RTL from
+before the aligner erased the frames whose alignment word missed in lock.
 
 Most runs shared an 8-core machine with 24 GB with other builds, so their wall
 times are several times what an idle machine gives. The tables give the load
@@ -1484,10 +1485,11 @@ version's. The combiner, the registers and the deskew were laid out with
 ``make pnr PNR_TOPS=<block>`` from this version's RTL, three threads each, two
 at a time beside the full-size synthesis and test builds. Every other row was
 laid out from the RTL of release 1.0, which for those blocks differs from this
-version only by a package constant that they do not use. Those runs took one
-to three threads each, three to seven at a time beside a full-size synthesis,
-CI runs and test builds, at a load average of 8 to 30, so their run times are
-those of a loaded machine.
+version only by a package constant that they do not use and, in the aligner,
+by the erasure of frames that missed their alignment word in lock. Those runs
+took one to three threads each, three to seven at a time beside a full-size
+synthesis, CI runs and test builds, at a load average of 8 to 30, so their run
+times are those of a loaded machine.
 
 Three blocks needed a setup of their own in ``syn/config.mk``:
 

@@ -958,8 +958,7 @@ A case names its edge with ``edge`` (``reset``, ``resync``, ``software``,
 ``edge_offsets``, and ``+edge_offset=K`` runs one offset alone. The lost-rule
 cases use ``dead_ports`` (a mask of ports that go quiet together),
 ``dead_period`` (the outage repeats) and ``dead_noise`` (a quiet port sends
-random samples, because all-zero samples would decode as the zero codeword
-without a flag). The cases have no idle clocks, so the model places the
+random samples). The cases have no idle clocks, so the model places the
 decision clock 4 clocks after the frame boundary, as the specification gives it
 without idle clocks.
 
@@ -1075,8 +1074,9 @@ Halving a standard error takes four times the blocks.
 Results
 -------
 
-The figures below are from ``make coverage`` over one ``make test`` run of
-every N = 32 and unit test on this release, after the exclusions. Every file
+The figures below are from ``make coverage``, after the exclusions, over one
+``make test`` run of every N = 32 and unit test on this release before the
+aligner erased the frames whose alignment word missed in lock. Every file
 reaches 100% of its points except these:
 
 .. list-table::
