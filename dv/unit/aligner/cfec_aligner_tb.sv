@@ -16,8 +16,11 @@ module cfec_aligner_tb;
   localparam int RESET_SEGMENTS = 2 * RESET_DELAYS;
   localparam int RESET_FRAMES = RESET_SEGMENTS * 6 + 4;
   localparam int LOCK_SLACK = 2 * (OH_CLOCKS + 1) + 8;  // words by which the design may trail
+  localparam int MISS_RUNS = 4;
+  localparam int MISS_UNLOCK_MAX = 6;  // largest UNLOCK_CNT of a missed-word run
+  localparam int MISS_FRAMES = 2 * 3 + 2 * MISS_UNLOCK_MAX + 8;  // at LOCK_CNT 3
   localparam int WATCHDOG_CYCLES = ((RUNS + THRESHOLD_RUNS) * (FRAMES + 4)
-      + RESET_RUNS * RESET_FRAMES)
+      + RESET_RUNS * RESET_FRAMES + MISS_RUNS * MISS_FRAMES)
       * (OH_CLOCKS + DATA_CLOCKS_3) * 2 + 2000;
 
   logic clk;
@@ -96,9 +99,10 @@ module cfec_aligner_tb;
   endfunction
 
   // Overhead sign bits flip at flip_ppm per million, on top of the drawn errors.
-  // An exact frame carries its alignment word and marker as sent.
+  // An exact frame carries its alignment word and marker as sent. A word_errors
+  // of 0 or more sends the marker exact and that many alignment-word errors.
   function automatic void add_frame(bit qam, bit three_core, int tolerance, int id, int count,
-                                    int flip_ppm, bit exact = 1'b0);
+                                    int flip_ppm, bit exact = 1'b0, int word_errors = -1);
     logic [63:0] alignment;
     logic [63:0] marker;
     int bits_per_symbol;
@@ -112,12 +116,12 @@ module cfec_aligner_tb;
 
     // Alignment word errors below, at and above the tolerance
     alignment = ALIGNMENT_WORD;
-    case (flip_ppm > 0 || exact ? 19 : $urandom_range(
+    case (flip_ppm > 0 || exact || word_errors >= 0 ? 19 : $urandom_range(
         19
     ))
       0, 1: errors_wanted = $urandom_range(tolerance);
       2: errors_wanted = tolerance + $urandom_range(1, 6);
-      default: errors_wanted = 0;
+      default: errors_wanted = word_errors > 0 ? word_errors : 0;
     endcase
     for (int flipped = 0; flipped < errors_wanted && flipped < 64; flipped++) begin
       int position;
@@ -128,7 +132,7 @@ module cfec_aligner_tb;
     // Marker errors anywhere, in the ID columns, outside them, and two in one
     // ID column, which no check can see
     marker = make_marker(id, qam, three_core, count);
-    case (flip_ppm > 0 || exact ? 19 : $urandom_range(
+    case (flip_ppm > 0 || exact || word_errors >= 0 ? 19 : $urandom_range(
         19
     ))
       0, 1: marker[$urandom_range(63)] ^= 1'b1;
@@ -763,6 +767,198 @@ module cfec_aligner_tb;
         reference.locks_lost);
   endtask
 
+  // MISSED WORDS IN LOCK
+  // After the lock come runs of 1, 2 and UNLOCK_CNT - 1 missed alignment
+  // words, each closed by a match, and then a run of UNLOCK_CNT that unlocks
+  // the lane before it relocks. The combiner erases nothing, so every data
+  // clock of a frame that missed in lock must leave erased and zero, every
+  // other frame in lock clean, and the frame whose miss unlocks not at all.
+  typedef enum {
+    FRAME_SKIPPED,
+    FRAME_CLEAN,
+    FRAME_ERASED
+  } frame_outcome_e;
+
+  frame_outcome_e miss_outcomes[$];
+  bit miss_words[$];  // the frame's alignment word is sent beyond AW_TOL
+  int miss_clocks[$];  // data clocks seen per frame
+  int miss_first_count;
+  int miss_frame;  // frame at the lane, or -1
+
+  // Lengths of the tolerated runs of misses, 0 standing for UNLOCK_CNT - 1
+  localparam int MISS_LENGTHS[3] = '{1, 2, 0};
+
+  function automatic void add_outcome(frame_outcome_e outcome, bit missed);
+    miss_outcomes.push_back(outcome);
+    miss_words.push_back(missed);
+  endfunction
+
+  // Only the frame that completes the lock leaves the lane
+  function automatic void add_lock_frames(int lock_frames);
+    for (int frame = 0; frame < lock_frames; frame++) begin
+      add_outcome(frame == lock_frames - 1 ? FRAME_CLEAN : FRAME_SKIPPED, 1'b0);
+    end
+  endfunction
+
+  task automatic check_miss_lane();
+    check_lane();
+    if (!lane.valid) return;
+    if (lane.frame_start) begin
+      miss_frame = int'(16'(lane.frame_count - 16'(miss_first_count)));
+      if (!lane.count_valid || miss_frame >= miss_outcomes.size()) begin
+        fail($sformatf("missed-word run: frame count %0d is not of this run", lane.frame_count));
+        miss_frame = -1;
+      end else if (miss_outcomes[miss_frame] == FRAME_SKIPPED) begin
+        fail($sformatf("missed-word run: frame %0d left the lane", miss_frame));
+      end
+    end
+    if (miss_frame < 0) return;
+    if (miss_outcomes[miss_frame] == FRAME_ERASED) begin
+      if (!lane.erased || lane.soft_bits != '0) begin
+        fail($sformatf(
+             "missed-word run: data clock %0d of missed frame %0d is not erased to zero",
+             miss_clocks[miss_frame],
+             miss_frame
+             ));
+      end
+    end else if (lane.erased) begin
+      fail($sformatf(
+           "missed-word run: data clock %0d of matched frame %0d is erased",
+           miss_clocks[miss_frame],
+           miss_frame
+           ));
+    end
+    miss_clocks[miss_frame]++;
+  endtask
+
+  // Runs 0 and 1 are QPSK and runs 2 and 3 16QAM, with odd runs off a clock
+  // boundary
+  task automatic miss_run(int index);
+    bit qam;
+    bit three_core;
+    int span;
+    int offset;
+    int lock_frames;
+    int id;
+    int clocks;
+    int erased_frames;
+    qam = index >= 2;
+    three_core = $urandom_range(1);
+    span = symbols_per_clock(qam);
+    offset = index % 2 == 1 ? $urandom_range(1, span - 1) : 0;
+    reference.restart();
+    reference.qam = qam;
+    reference.three_core = three_core;
+    reference.tolerance = $urandom_range(8);
+    reference.lock_count = $urandom_range(3);
+    reference.unlock_count = 4 + $urandom_range(MISS_UNLOCK_MAX - 4);
+    reference.id_persist = $urandom_range(4);
+    cfg.modulation = qam ? MOD_16QAM : MOD_QPSK;
+    cfg.three_core = three_core;
+    cfg.aw_tolerance = 6'(reference.tolerance);
+    cfg.lock_count = 4'(reference.lock_count);
+    cfg.unlock_count = 4'(reference.unlock_count);
+    cfg.id_persist = 4'(reference.id_persist);
+    lock_frames = reference.lock_count > 1 ? reference.lock_count : 1;
+
+    // Frame outcomes
+    miss_outcomes.delete();
+    miss_words.delete();
+    add_lock_frames(lock_frames);
+    add_outcome(FRAME_CLEAN, 1'b0);
+    foreach (MISS_LENGTHS[group]) begin
+      int misses;
+      misses = MISS_LENGTHS[group] > 0 ? MISS_LENGTHS[group] : reference.unlock_count - 1;
+      repeat (misses) add_outcome(FRAME_ERASED, 1'b1);
+      add_outcome(FRAME_CLEAN, 1'b0);
+    end
+    repeat (reference.unlock_count - 1) add_outcome(FRAME_ERASED, 1'b1);
+    add_outcome(FRAME_SKIPPED, 1'b1);
+    add_lock_frames(lock_frames);
+    repeat (2) add_outcome(FRAME_CLEAN, 1'b0);
+
+    // Frames
+    id = $urandom_range(CORES - 1);
+    miss_first_count = $urandom_range(65535);
+    stream.delete();
+    word_starts.delete();
+    repeat (span * $urandom_range(1, 8) + offset) stream.push_back(random_symbol());
+    miss_clocks.delete();
+    erased_frames = 0;
+    foreach (miss_outcomes[frame]) begin
+      int word_errors;
+      word_errors = miss_words[frame] ? reference.tolerance + $urandom_range(1, 6) :
+          $urandom_range(reference.tolerance);
+      if (miss_outcomes[frame] == FRAME_ERASED) erased_frames++;
+      word_starts.push_back(stream.size());
+      add_frame(qam, three_core, reference.tolerance, id, (miss_first_count + frame) % 65536, 0,
+                1'b0, word_errors);
+      miss_clocks.push_back(0);
+    end
+    while (stream.size() % span != 0) stream.push_back(random_symbol());
+    repeat (span) stream.push_back(random_symbol());
+    clocks = stream.size() / span;
+    miss_frame = -1;
+
+    // A lock lost at the restart belongs to the run before
+    restart(index % 2 == 1, 1'b1, 1'b0);
+    locks_lost_seen = 0;
+
+    for (int clock = 0; clock < clocks;) begin
+      @(negedge clk);
+      check_miss_lane();
+      soft_word.valid = $urandom_range(99) < 80;
+      if (soft_word.valid) begin
+        word_t word;
+        word = clock_word(qam, clock);
+        soft_word.soft_bits = word;
+        soft_word.erased = 1'b0;
+        reference.add_word(word, 1'b0);
+        clock++;
+      end else begin
+        soft_word.soft_bits = {CORE_BITS{SOFT_W'($urandom)}};
+        soft_word.erased = $urandom_range(1);
+      end
+    end
+    @(negedge clk);
+    check_miss_lane();
+    soft_word.valid = 1'b0;
+    repeat (SETTLE_CYCLES) begin
+      @(negedge clk);
+      check_miss_lane();
+    end
+
+    if (reference.expected.size() != 0) begin
+      fail($sformatf(
+           "missed-word run %0d: %0d data clocks never came", index, reference.expected.size()));
+    end
+    if (locks_lost_seen != 1 || reference.locks_lost != 1) begin
+      fail($sformatf(
+           "missed-word run %0d: lock lost %0d times, the reference %0d, expected once",
+           index,
+           locks_lost_seen,
+           reference.locks_lost
+           ));
+    end
+    foreach (miss_outcomes[frame]) begin
+      int wanted;
+      wanted = miss_outcomes[frame] == FRAME_SKIPPED ? 0 : data_clocks(three_core);
+      if (miss_clocks[frame] != wanted) begin
+        fail($sformatf(
+             "missed-word run %0d: frame %0d left %0d data clocks, expected %0d",
+             index,
+             frame,
+             miss_clocks[frame],
+             wanted
+             ));
+      end
+    end
+    $display(
+        "missed-word run %0d: %s, %0d cores, offset %0d, tolerance %0d, lock %0d, unlock %0d, %0d frames, %0d erased",
+        index, qam ? "16QAM" : "QPSK", three_core ? 3 : 4, offset, reference.tolerance,
+        reference.lock_count, reference.unlock_count, miss_outcomes.size(), erased_frames);
+  endtask
+
   initial begin
     errors = 0;
     words_checked = 0;
@@ -795,6 +991,7 @@ module cfec_aligner_tb;
 
     if ($test$plusargs("apply")) begin
       for (int index = 0; index < APPLY_RUNS; index++) apply_run(index);
+      for (int index = 0; index < MISS_RUNS; index++) miss_run(index);
     end else begin
       for (int index = 0; index < RUNS; index++) run(index);
       for (int index = 0; index < RESET_RUNS; index++) reset_run(index);
@@ -805,6 +1002,7 @@ module cfec_aligner_tb;
         $display("core ID accepted after %.1f frames on average near the 16QAM threshold",
                  real'(threshold_frames) / threshold_accepted);
       end
+      for (int index = 0; index < MISS_RUNS; index++) miss_run(index);
     end
 
     $display("aligner test: %0d data clocks and %0d frames checked, %0d errors", words_checked,
