@@ -179,6 +179,15 @@ straddling one (the first for a count of 0 or 1). At N = 128 the search window
 holds two words, so the word before the boundary is a candidate only in the
 clock of the change, and only ``aligner_apply_n32`` can show an early take.
 
+Both modes end with four missed-word runs, in QPSK and 16QAM, with the frames
+on a clock boundary and off it. After the lock each run misses 1, 2 and
+``UNLOCK_CNT`` - 1 alignment words, with a match after every group, and then
+``UNLOCK_CNT`` words in a row, before it locks again. The combiner erases
+nothing in these runs. The testbench knows each frame at the lane by its
+marker count and checks that every data clock of a missed frame leaves erased
+and zero, that the matched frames around it leave clean and whole, and that
+the frame whose miss unlocks the lane does not leave at all.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 25 35
@@ -192,6 +201,14 @@ clock of the change, and only ``aligner_apply_n32`` can show an early take.
    * - a single miss in lock, and unlock after ``UNLOCK_CNT`` misses
      - ``aligner_n32``, ``aligner_n128``
      - ``c_lock_miss_tolerated``, ``c_unlock_on_misses``
+   * - every data clock of a frame whose alignment word missed in lock leaves
+       erased and zero (``a_missed_frame_erased``), and a matched frame keeps
+       only the combiner's erasures (``a_matched_frame_kept``), after runs of
+       1, 2 and ``UNLOCK_CNT`` - 1 misses and at the unlocking miss, in both
+       modulations, on and off a clock boundary
+     - ``aligner_n32``, ``aligner_n128``, ``aligner_apply_n32``,
+       ``aligner_apply_n128``
+     - ``c_missed_frame_erased``
    * - lane marker with a wrong check, core ID after ``ID_PERSIST`` frames
      - ``aligner_n32``, ``aligner_n128``
      - ``c_bad_marker_in_lock``, ``c_core_id_accepted``

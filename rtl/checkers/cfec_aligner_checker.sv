@@ -2,21 +2,29 @@
 module cfec_aligner_checker
   import cfec_pkg::*;
 (
-    input logic        clk,
-    input logic        local_reset,
-    input logic        three_core,
-    input logic        lane_valid,
-    input logic        lane_line_valid,
-    input logic        lane_frame_start,
-    input logic        lane_locked,
-    input logic        lane_lock_lost,
-    input logic        lane_core_id_valid,
-    input logic [ 1:0] state,
-    input logic        qam_3,
-    input logic [15:0] frame_offset
+    input logic                      clk,
+    input logic                      local_reset,
+    input logic                      three_core,
+    input logic                      input_valid,
+    input logic                      input_erased,
+    input logic                      lane_valid,
+    input logic                      lane_line_valid,
+    input logic                      lane_frame_start,
+    input logic                      lane_locked,
+    input logic                      lane_lock_lost,
+    input logic                      lane_core_id_valid,
+    input logic                      lane_erased,
+    input soft_t [    CORE_BITS-1:0] lane_soft_bits,
+    input logic  [              1:0] state,
+    input logic                      qam_3,
+    input logic  [             15:0] frame_offset,
+    input logic                      frame_valid,         // valid clock of the frame state
+    input logic  [             15:0] position,
+    input logic  [LANES_PER_POL-1:0] offset_match         // alignment word found per offset
 );
 
   localparam int QAM_SYMBOLS = LANES_PER_POL / 2;
+  localparam int OFFSET_W = $clog2(LANES_PER_POL);
   localparam logic [1:0] HUNT = 2'd0;
   localparam logic [1:0] LOCK = 2'd2;
 
@@ -46,6 +54,57 @@ module cfec_aligner_checker
       data_clocks <= lane_frame_start ? 1 : data_clocks + 1;
     end
   end
+
+  // MISSED FRAMES
+  // Every expected start in lock leaves its verdict here, and the lane takes
+  // the newest one with data clock 0 of the frame it starts. Out of lock the
+  // verdict is cleared, because a frame that starts a lock has matched.
+  logic                  start_missed = 1'b0;
+  logic [LANE_DELAY-1:0] missed_line = '0;
+  logic                  frame_missed = 1'b0;  // frame at the lane output
+  logic                  lane_missed;
+
+  always @(posedge clk) begin
+    if (local_reset || state != LOCK) begin
+      start_missed <= 1'b0;
+    end else if (frame_valid && position == '0) begin
+      start_missed <= !offset_match[frame_offset[OFFSET_W-1:0]];
+    end
+    missed_line <= {missed_line[LANE_DELAY-2:0], start_missed};
+    if (lane_valid && lane_frame_start) frame_missed <= missed_line[LANE_DELAY-1];
+  end
+
+  assign lane_missed = lane_frame_start ? missed_line[LANE_DELAY-1] : frame_missed;
+
+  // COMBINER ERASURES
+  // A data clock holds the tail of one input word and, off a clock boundary,
+  // the head of the next valid word. It leaves ALIGNER_DEPTH clocks after the
+  // second word entered.
+  logic                           input_erased_before = 1'b0;
+  logic [ALIGNER_DEPTH-1:0]       tail_erased_line = '0;
+  logic [ALIGNER_DEPTH-1:0]       head_erased_line = '0;
+  logic [   LANE_DELAY-1:0][15:0] offset_line = '0;
+  logic                           combiner_erased;
+
+  always @(posedge clk) begin
+    if (input_valid && !local_reset) input_erased_before <= input_erased;
+    tail_erased_line <= {tail_erased_line[ALIGNER_DEPTH-2:0], input_erased_before};
+    head_erased_line <= {head_erased_line[ALIGNER_DEPTH-2:0], input_erased};
+    offset_line <= {offset_line[LANE_DELAY-2:0], frame_offset};
+  end
+
+  assign combiner_erased = tail_erased_line[ALIGNER_DEPTH-1]
+      || (offset_line[LANE_DELAY-1] != '0 && head_erased_line[ALIGNER_DEPTH-1]);
+
+  a_missed_frame_erased :
+  assert property (@(posedge clk) disable iff (local_reset)
+      started && lane_valid && lane_missed |-> lane_erased && lane_soft_bits == '0)
+  else $error("a data clock of a frame whose alignment word missed in lock left unerased");
+
+  a_matched_frame_kept :
+  assert property (@(posedge clk) disable iff (local_reset)
+      started && lane_valid && !lane_missed && !combiner_erased |-> !lane_erased)
+  else $error("a data clock of a matched frame left erased without a combiner erasure");
 
   // LANE OUTPUT
   a_valid_known :
@@ -109,13 +168,20 @@ bind cfec_aligner cfec_aligner_checker u_checker (
     .clk               (clk),
     .local_reset       (local_reset),
     .three_core        (three_before),
+    .input_valid       (soft_in.valid),
+    .input_erased      (soft_in.erased),
     .lane_valid        (lane.valid),
     .lane_line_valid   (lane.line_valid),
     .lane_frame_start  (lane.frame_start),
     .lane_locked       (lane.locked),
     .lane_lock_lost    (lane.lock_lost),
     .lane_core_id_valid(lane.core_id_valid),
+    .lane_erased       (lane.erased),
+    .lane_soft_bits    (lane.soft_bits),
     .state             (state),
     .qam_3             (qam_before),
-    .frame_offset      (16'(frame_offset))
+    .frame_offset      (16'(frame_offset)),
+    .frame_valid       (valid_3),
+    .position          (16'(position)),
+    .offset_match      (match_3)
 );

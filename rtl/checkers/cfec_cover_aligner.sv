@@ -14,6 +14,7 @@ module cfec_cover_aligner
     input logic [RUN_W-1:0] miss_run,
     input logic [      3:0] unlock_count,
     input logic             frame_start,
+    input logic             frame_missed,
     input logic             marker_right,
     input logic             id_readable,
     input logic [RUN_W-1:0] id_run,
@@ -47,6 +48,9 @@ module cfec_cover_aligner
 
   c_settings_change_in_lock :
   cover property (@(posedge clk) rst_n && valid && settings_changed && state == LOCK);
+
+  c_missed_frame_erased :
+  cover property (@(posedge clk) rst_n && frame_start && frame_missed);
 
   // LANE MARKER
   c_bad_marker_in_lock :
@@ -82,6 +86,7 @@ bind cfec_aligner cfec_cover_aligner #(
     .miss_run        (miss_run),
     .unlock_count    (cfg.unlock_count),
     .frame_start     (frame_start_b),
+    .frame_missed    (frame_missed),
     .marker_right    (marker_right),
     .id_readable     (id_readable),
     .id_run          (id_run),
