@@ -7,9 +7,10 @@ reported faults they could show. A second reading of the plan added the cases
 from R10 on. R17 to R21 come from one reviewer who had no part in the closure
 changes (the registered zero test, the two-stage budget and the window flush)
 and read them against the requirements, the plan and the specification. R22 to
-R37 are rules that the specification had left open or that the design broke, found by failing cases and
-by reading, and decided as a user of the block would expect. Each row gives the failing case, its severity, the fix in the
-plan or the specification, and the test or run that covers it. The last column
+R38 are rules that the specification had left open or that the design broke,
+found by failing cases and by reading, and decided as a user of the block would
+expect. Each row gives the failing case, its severity, the fix in the plan or
+the specification, and the test or run that covers it. The last column
 gives the result of the latest run of ``make lint elab test`` on the design,
 and of ``make formal``, ``make sweep`` and ``make synth`` where named.
 
@@ -527,6 +528,23 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
      - The checker holds ``pwdata`` and ``pstrb`` stable in writes only. The
        testbenches' APB driver moves ``pwdata`` in every read.
      - ``regs_read_pwdata`` and every case that reads a register
+     - passes
+   * - R38
+     - Every core freezes at one value away from zero in mid-frame (QPSK at
+       +64 or -64, an offset such as +24, or 16QAM at +32). The samples are
+       not silent and the tracker sees little or no error variance, so they
+       demap to constant hard bits, often marked reliable. The all-zero and
+       all-ones braids are codewords, so every store retired zero, and the
+       frames up to the unlock after ``UNLOCK_CNT`` missed alignment words
+       left unflagged with about half of their bits wrong.
+     - serious
+     - A frame whose alignment word missed in lock is emitted erased, so every
+       frame from the first missed word on is flagged. The blocks of the frame
+       in which the freeze starts that hold only frozen samples can still leave
+       unflagged, because nothing tells them from a legitimate stream before
+       the next alignment word. The specification states this as the second
+       limit on unflagged blocks.
+     - TESTS_FREEZE
      - passes
 
 Transmit encoder and framer
