@@ -331,6 +331,18 @@ static int parse_flip(cfec_case_t *spec, const char *text) {
   return 0;
 }
 
+/* payload random, zeros or ones */
+static int parse_payload(cfec_case_t *spec, const char *text) {
+  static const char *const names[] = {"random", "zeros", "ones"};
+  for (int k = 0; k < 3; k++) {
+    if (!strncmp(text, names[k], strlen(names[k]))) {
+      spec->payload_fill = k;
+      return 0;
+    }
+  }
+  return 1;
+}
+
 static int parse_anchor(const char *text, int *anchor) {
   static const char *const names[] = {"clock", "frame", "apply", "resync"};
   for (int k = 0; k < 4; k++) {
@@ -386,6 +398,9 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     else if (!strcmp(key, "dead_ports")) spec->dead_ports = number;
     else if (!strcmp(key, "dead_period")) spec->dead_period = number;
     else if (!strcmp(key, "dead_noise")) spec->dead_noise = number;
+    else if (!strcmp(key, "dead_value")) spec->dead_value = number;
+    else if (!strcmp(key, "dead_sigma")) spec->dead_sigma = atof(value);
+    else if (!strcmp(key, "payload")) errors += parse_payload(spec, value);
     else if (!strcmp(key, "slip_port")) spec->slip_port = number;
     else if (!strcmp(key, "slip_clock")) spec->slip_clock = number;
     else if (!strcmp(key, "slip_symbols")) spec->slip_symbols = number;
@@ -513,8 +528,12 @@ static void generate_frame(cfec_channel_t *channel) {
   frame->payload = malloc((size_t)frame_bits);
 
   /* Payload and staircase encoding */
-  for (int q = 0; q < frame_bits; q++) {
-    frame->payload[q] = (uint8_t)(cfec_random_next(&channel->payload_random) >> 63);
+  if (spec->payload_fill == CFEC_PAYLOAD_RANDOM) {
+    for (int q = 0; q < frame_bits; q++) {
+      frame->payload[q] = (uint8_t)(cfec_random_next(&channel->payload_random) >> 63);
+    }
+  } else {
+    memset(frame->payload, spec->payload_fill == CFEC_PAYLOAD_ONES, (size_t)frame_bits);
   }
   for (int b = 0; b < CFEC_BLOCKS_PER_FRAME; b++) {
     uint8_t *block = rows + b * n * n;
@@ -849,7 +868,14 @@ void cfec_channel_next(cfec_channel_t *channel, cfec_channel_clock_t *out) {
         int8_t sample = quantize(clean + noise);
         int dead = p == spec->dead_port || ((spec->dead_ports >> p) & 1);
         if (dead && dead_now(channel, clock)) {
-          sample = spec->dead_noise ? (int8_t)(cfec_random_next(&channel->dead_random) >> 56) : 0;
+          if (spec->dead_noise) {
+            sample = (int8_t)(cfec_random_next(&channel->dead_random) >> 56);
+          } else if (spec->dead_sigma > 0.0) {
+            sample = quantize(spec->dead_value +
+                              spec->dead_sigma * cfec_random_gaussian(&channel->dead_random));
+          } else {
+            sample = quantize(spec->dead_value);
+          }
         }
         if (component) out->in_q[p][l] = sample;
         else out->in_i[p][l] = sample;

@@ -70,6 +70,9 @@ typedef struct cfec_case {
   int dead_ports;              /* more dead ports, one bit each */
   long dead_period;            /* the outage repeats this many clocks later, 0 never */
   int dead_noise;              /* a dead port sends random samples, not zeros */
+  int dead_value;              /* sample a dead port holds in every lane */
+  double dead_sigma;           /* Gaussian noise on the held sample */
+  int payload_fill;            /* CFEC_PAYLOAD_* */
   int slip_port;
   long slip_clock;
   int slip_symbols;            /* positive drops symbols, negative repeats */
@@ -120,6 +123,13 @@ typedef struct cfec_case {
   int expect_after_gap;        /* first frame at the sink after the resync gap, -1 unchecked */
   cfec_config_t config;
 } cfec_case_t;
+
+/* Transmitted payload bits */
+enum {
+  CFEC_PAYLOAD_RANDOM,
+  CFEC_PAYLOAD_ZEROS,
+  CFEC_PAYLOAD_ONES
+};
 
 /* Events a reset is timed from. A case's reset clock is then the clock from
    which the event is taken. */
