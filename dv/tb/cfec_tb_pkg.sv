@@ -170,6 +170,11 @@ package cfec_tb_pkg;
     bit       flagged_frame[int];  // transmitter frames with a flagged beat
     bit       finished_frame[int];  // transmitter frames taken whole
 
+    // Frozen-core limit, the blocks of one frame that may leave unflagged and wrong
+    int       limit_frame;  // transmitter frame, -1 none
+    bit [BLOCKS_PER_FRAME-1:0] limit_blocks;
+    bit [BLOCKS_PER_FRAME-1:0] limit_wrong;  // blocks of the limit seen unflagged and wrong
+
     // Frame choice after a truncation, one entry per candidate model frame
     bit       choosing;
     choice_e  choice_state[SKIP_AHEAD+1];
@@ -181,6 +186,28 @@ package cfec_tb_pkg;
       max_latency = -1;
       measure_latency = 1'b1;
       draining = 1'b0;
+      limit_frame = -1;
+      limit_blocks = '0;
+      limit_wrong = '0;
+    endfunction
+
+    // Payload bits of a beat that lie in the blocks of the limit
+    function bit [TDATA_W-1:0] limit_mask(int beat);
+      bit [TDATA_W-1:0] mask;
+      mask = '0;
+      for (int i = 0; i < TDATA_W; i++) begin
+        int block;
+        block = (beat * TDATA_W + i) / BLOCK_PAYLOAD;
+        mask[i] = block < BLOCKS_PER_FRAME && limit_blocks[block];
+      end
+      return mask;
+    endfunction
+
+    // Blocks of the limit that hold a differing bit of a beat
+    function void note_limit_blocks(int beat, bit [TDATA_W-1:0] difference);
+      for (int i = 0; i < TDATA_W; i++) begin
+        if (difference[i]) limit_wrong[(beat*TDATA_W+i)/BLOCK_PAYLOAD] = 1'b1;
+      end
     endfunction
 
     function void error(string text);
@@ -479,6 +506,19 @@ package cfec_tb_pkg;
       if (!beat.user[TUSER_FLAGGED]) begin
         if (cfec_dpi_payload(count, beat_index, payload) == 0) begin
           error($sformatf("frame %0d was never transmitted", count));
+        end else if (count == limit_frame) begin
+          bit [TDATA_W-1:0] difference;
+          bit [TDATA_W-1:0] allowed;
+          difference = beat.data ^ payload;
+          allowed = limit_mask(beat_index);
+          if ((difference & ~allowed) != '0) begin
+            error($sformatf(
+                  "unflagged beat %0d of frame %0d differs from the transmitted payload outside the limit's blocks",
+                  beat_index,
+                  count
+                  ));
+          end
+          note_limit_blocks(beat_index, difference & allowed);
         end else if (beat.data != payload) begin
           error($sformatf(
                 "unflagged beat %0d of frame %0d differs from the transmitted payload",

@@ -1301,6 +1301,52 @@ module cfec_top_tb;
     if (expect_stale_drops) check_stale_drops();
   endfunction
 
+  // FROZEN-CORE LIMIT
+  // With +limit_frame=F and +limit_blocks=M an unflagged beat of transmitter
+  // frame F may differ from the payload in the bits of the blocks in M, which
+  // are filled only from samples after every core froze. The run fails unless
+  // one of them is seen unflagged and wrong, so that the limit is shown.
+  function automatic string block_list(logic [BLOCKS_PER_FRAME-1:0] mask);
+    string text;
+    text = "";
+    for (int block = 0; block < BLOCKS_PER_FRAME; block++) begin
+      if (mask[block]) text = {text, $sformatf(" %0d", block)};
+    end
+    return text.len() == 0 ? " none" : text;
+  endfunction
+
+  function automatic void set_limit();
+    string text;
+    int frame;
+    if (!$value$plusargs("limit_frame=%d", frame)) return;
+    if (!$value$plusargs("limit_blocks=%s", text)) begin
+      fail("+limit_frame without +limit_blocks");
+      return;
+    end
+    scoreboard.limit_frame = frame;
+    if (text.len() > 2 && (text.substr(0, 1) == "0x" || text.substr(0, 1) == "0X")) begin
+      scoreboard.limit_blocks = BLOCKS_PER_FRAME'(text.substr(2, text.len() - 1).atohex());
+    end else begin
+      scoreboard.limit_blocks = BLOCKS_PER_FRAME'(text.atoi());
+    end
+    if (scoreboard.limit_blocks == '0) fail($sformatf("+limit_blocks=%s names no block", text));
+    $display("limit: frame %0d, blocks%s may leave unflagged and wrong", frame,
+             block_list(scoreboard.limit_blocks));
+  endfunction
+
+  function automatic void check_limit();
+    if (scoreboard.limit_frame < 0) return;
+    if (!scoreboard.finished_frame.exists(scoreboard.limit_frame)) begin
+      fail($sformatf("frame %0d of the limit never came out whole", scoreboard.limit_frame));
+    end
+    $display("limit: blocks%s of frame %0d left unflagged and wrong",
+             block_list(scoreboard.limit_wrong), scoreboard.limit_frame);
+    if (scoreboard.limit_wrong == '0) begin
+      fail($sformatf("none of blocks%s of frame %0d left unflagged and wrong",
+                     block_list(scoreboard.limit_blocks), scoreboard.limit_frame));
+    end
+  endfunction
+
   // TARGETS
   task automatic report_targets();
     real engine_share;
@@ -1363,6 +1409,7 @@ module cfec_top_tb;
     errors += scoreboard.errors;
     if (expect_decoded) check_decoded();
     check_review_events();
+    check_limit();
     if (scoreboard.frames_done == 0) fail("no frame came out");
     if (cfec_dpi_case("expect_flagged") == 1 && scoreboard.flagged_beats == 0) begin
       fail("the case expects flagged beats and none came out");
@@ -1410,6 +1457,7 @@ module cfec_top_tb;
 
     scoreboard      = new();
     errors          = 0;
+    set_limit();
     clock_count     = 0;
     datapath_hold   = 1'b1;
     model_rst_n     = 1'b0;
