@@ -508,6 +508,21 @@ counters at the end.
      - ``top_qpsk_cores_collapse_n32``, ``top_qam16_cores_collapse_n32``,
        ``top_qpsk_three_core_collapse_n32``, ``top_qpsk_cores_collapse_n128``
      -
+   * - every core freezes for six frames at samples whose bits form a
+       codeword braid, in both modulations, with three cores and at both
+       sizes, from a frame's first overhead clock or after its alignment
+       word. Only the blocks of the freeze's own frame that are filled after
+       it may leave unflagged and wrong (``+limit_frame`` and
+       ``+limit_blocks``), and one of them must
+     - ``top_qpsk_cores_freeze_n32``, ``top_qpsk_cores_freeze_ones_n32``,
+       ``top_qpsk_cores_freeze_offset_n32``, ``top_qam16_cores_freeze_n32``,
+       ``top_qam16_cores_freeze_offset_n32``,
+       ``top_qpsk_three_core_freeze_n32``, ``top_qpsk_cores_freeze_n128``
+     -
+   * - legitimate traffic with an all-zero or all-one payload at low noise,
+       every frame after the start unflagged
+     - ``top_qpsk_zero_payload_n32``, ``top_qpsk_ones_payload_n32``
+     -
    * - cores swapped in the fan-out
      - ``top_qpsk_swap_n32``, ``top_qpsk_three_core_n32``
      - ``c_cores_swapped``
