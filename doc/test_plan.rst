@@ -687,6 +687,13 @@ that is applied and later applied back, and the line settings. The run prints
 what was drawn. ``+trace_frames`` prints every frame the sink takes with the
 transmitted frame its first beat is nearest to.
 
+The frozen-core cases hold every sample of a dead port at ``dead_value`` in
+every lane, with Gaussian noise of standard deviation ``dead_sigma`` drawn from
+the dead-port random stream, and ``payload`` sends random, all-zero or all-one
+payload bits. Without these keys the stimulus of a case is unchanged bit for
+bit. A case with a limit gives its blocks in its comment, worked out from
+the freeze clock and the interleaver's row writes.
+
 With ``mix_resets`` a mix also draws one ``rst_n`` and one ``presetn``, from a
 random stream of its own, so the draws of a mix without the key stay as they
 were. The first reset falls near the first apply and the second near the apply
