@@ -525,6 +525,21 @@ counters at the end.
      - ``top_qpsk_cores_collapse_n32``, ``top_qam16_cores_collapse_n32``,
        ``top_qpsk_three_core_collapse_n32``, ``top_qpsk_cores_collapse_n128``
      -
+   * - every core freezes for six frames at samples whose bits form a
+       codeword braid, in both modulations, with three cores and at both
+       sizes, from a frame's first overhead clock or after its alignment
+       word. Only the blocks of the freeze's own frame that are filled after
+       it may leave unflagged and wrong (``+limit_frame`` and
+       ``+limit_blocks``), and one of them must
+     - ``top_qpsk_cores_freeze_n32``, ``top_qpsk_cores_freeze_ones_n32``,
+       ``top_qpsk_cores_freeze_offset_n32``, ``top_qam16_cores_freeze_n32``,
+       ``top_qam16_cores_freeze_offset_n32``,
+       ``top_qpsk_three_core_freeze_n32``, ``top_qpsk_cores_freeze_n128``
+     -
+   * - legitimate traffic with an all-zero or all-one payload at low noise,
+       every frame after the start unflagged
+     - ``top_qpsk_zero_payload_n32``, ``top_qpsk_ones_payload_n32``
+     -
    * - cores swapped in the fan-out
      - ``top_qpsk_swap_n32``, ``top_qpsk_three_core_n32``
      - ``c_cores_swapped``
@@ -688,6 +703,13 @@ skews of 0 to 128 DP symbols, one change of modulation, core count or both
 that is applied and later applied back, and the line settings. The run prints
 what was drawn. ``+trace_frames`` prints every frame the sink takes with the
 transmitted frame its first beat is nearest to.
+
+The frozen-core cases hold every sample of a dead port at ``dead_value`` in
+every lane, with Gaussian noise of standard deviation ``dead_sigma`` drawn from
+the dead-port random stream, and ``payload`` sends random, all-zero or all-one
+payload bits. Without these keys the stimulus of a case is unchanged bit for
+bit. A case with a limit gives its blocks in its comment, worked out from
+the freeze clock and the interleaver's row writes.
 
 With ``mix_resets`` a mix also draws one ``rst_n`` and one ``presetn``, from a
 random stream of its own, so the draws of a mix without the key stay as they
