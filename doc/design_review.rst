@@ -544,7 +544,14 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        unflagged, because nothing tells them from a legitimate stream before
        the next alignment word. The specification states this as the second
        limit on unflagged blocks.
-     - TESTS_FREEZE
+     - ``top_qpsk_cores_freeze_n32``, ``top_qpsk_cores_freeze_ones_n32``,
+       ``top_qpsk_cores_freeze_offset_n32``, ``top_qam16_cores_freeze_n32``,
+       ``top_qam16_cores_freeze_offset_n32``,
+       ``top_qpsk_three_core_freeze_n32`` and ``top_qpsk_cores_freeze_n128``,
+       which fail on the design before the fix, with the blocks of the
+       limit checked to be exactly those named; ``top_qpsk_zero_payload_n32``
+       and ``top_qpsk_ones_payload_n32`` for legitimate constant payloads;
+       ``aligner_n32`` and ``aligner_n128`` with missed words in lock
      - passes
 
 Transmit encoder and framer
