@@ -548,8 +548,9 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        ``top_qpsk_cores_freeze_offset_n32``, ``top_qam16_cores_freeze_n32``,
        ``top_qam16_cores_freeze_offset_n32``,
        ``top_qpsk_three_core_freeze_n32`` and ``top_qpsk_cores_freeze_n128``,
-       which fail on the design before the fix, with the blocks of the
-       limit checked to be exactly those named; ``top_qpsk_zero_payload_n32``
+       which fail on the design before the fix. A wrong unflagged block is
+       allowed only among the blocks that the limit names, and at least one
+       of them must be seen; ``top_qpsk_zero_payload_n32``
        and ``top_qpsk_ones_payload_n32`` for legitimate constant payloads;
        ``aligner_n32`` and ``aligner_n128`` with missed words in lock
      - passes
