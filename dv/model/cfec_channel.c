@@ -68,6 +68,7 @@ void cfec_case_defaults(cfec_case_t *spec) {
   spec->switch_frame = -1;
   spec->return_frame = -1;
   spec->spoil_core = -1;
+  spec->spoil_bits = -1;
   spec->count_core = -1;
   spec->stall_frame = -1;
   spec->apply_frame = -1;
@@ -331,6 +332,25 @@ static int parse_flip(cfec_case_t *spec, const char *text) {
   return 0;
 }
 
+/* spoil_bits K, for K from 1 to 64 */
+static int parse_spoil_bits(cfec_case_t *spec, const char *text) {
+  int bits;
+  if (parse_ints(text, &bits, 1) != 1 || bits < 1 || bits > 64) return 1;
+  spec->spoil_bits = bits;
+  return 0;
+}
+
+/* spoil_frame FRAME BITS, one more word of spoil_core */
+static int parse_spoil_frame(cfec_case_t *spec, const char *text) {
+  int values[2];
+  if (parse_ints(text, values, 2) != 2 || spec->spoil_total == CFEC_MAX_SPOILS) return 1;
+  if (values[0] < 0 || values[1] < 1 || values[1] > 64) return 1;
+  spec->spoil[spec->spoil_total].frame = values[0];
+  spec->spoil[spec->spoil_total].bits = values[1];
+  spec->spoil_total++;
+  return 0;
+}
+
 static int parse_anchor(const char *text, int *anchor) {
   static const char *const names[] = {"clock", "frame", "apply", "resync"};
   for (int k = 0; k < 4; k++) {
@@ -403,6 +423,10 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     else if (!strcmp(key, "flip_bit")) errors += parse_flip(spec, value);
     else if (!strcmp(key, "spoil_first")) spec->spoil_first = number;
     else if (!strcmp(key, "spoil_last")) spec->spoil_last = number;
+
+    else if (!strcmp(key, "spoil_bits")) errors += parse_spoil_bits(spec, value);
+    else if (!strcmp(key, "spoil_frame")) errors += parse_spoil_frame(spec, value);
+
     else if (!strcmp(key, "count_core")) spec->count_core = number;
     else if (!strcmp(key, "count_first")) spec->count_first = number;
     else if (!strcmp(key, "count_last")) spec->count_last = number;
@@ -455,6 +479,24 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
   if (mix >= 0 && spec->mix_resets) draw_mix_resets(spec, mix);
   spec->config.modulation = spec->modulation;
   return errors ? -1 : 0;
+}
+
+/* SPOILED ALIGNMENT WORDS */
+/* K bits at an even spacing over the 64, so that every part of the word
+   takes a share. Without spoil_bits a word differs in its first 16 bits. */
+static uint64_t spread_bits(int bits) {
+  uint64_t mask = 0;
+  for (int k = 0; k < bits; k++) mask |= 1ull << (k * 64 / bits);
+  return mask;
+}
+
+uint64_t cfec_case_spoil_mask(const cfec_case_t *spec, int core, int frame) {
+  if (spec->spoil_core < 0 || core != spec->spoil_core) return 0;
+  for (int k = spec->spoil_total - 1; k >= 0; k--) {
+    if (spec->spoil[k].frame == frame) return spread_bits(spec->spoil[k].bits);
+  }
+  if (frame < spec->spoil_first || frame > spec->spoil_last) return 0;
+  return spec->spoil_bits < 0 ? 0xFFFFull : spread_bits(spec->spoil_bits);
 }
 
 /* TRANSMIT FRAMES */
@@ -570,12 +612,7 @@ static void generate_frame(cfec_channel_t *channel) {
       continue;
     }
 
-    /* A spoiled word differs in its first 16 bits, beyond any tolerance in use */
-    if (core == spec->spoil_core && f >= spec->spoil_first && f <= spec->spoil_last) {
-      put_overhead_word(symbols, CFEC_ALIGN_WORD ^ 0xFFFFull);
-    } else {
-      put_overhead_word(symbols, CFEC_ALIGN_WORD);
-    }
+    put_overhead_word(symbols, CFEC_ALIGN_WORD ^ cfec_case_spoil_mask(spec, core, f));
 
     /* An offset count keeps its check field right */
     int count = f;

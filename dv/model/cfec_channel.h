@@ -33,6 +33,7 @@ enum {
 };
 
 #define CFEC_MAX_FLIPS 16
+#define CFEC_MAX_SPOILS 8
 
 /* One coded bit flipped after encoding, at full amplitude */
 typedef struct cfec_bit_flip {
@@ -41,6 +42,12 @@ typedef struct cfec_bit_flip {
   int row;
   int column;
 } cfec_bit_flip_t;
+
+/* One more spoiled alignment word of spoil_core */
+typedef struct cfec_spoil {
+  int frame;                   /* transmitter frame */
+  int bits;                    /* bits flipped, spread over the word */
+} cfec_spoil_t;
 
 typedef struct cfec_case {
   char name[64];
@@ -80,6 +87,9 @@ typedef struct cfec_case {
   int spoil_core;              /* logical core whose alignment words are spoiled */
   int spoil_first;             /* first and last transmitter frame spoiled */
   int spoil_last;
+  int spoil_bits;              /* bits flipped in those words, spread over the word, -1 the first 16 */
+  int spoil_total;             /* single words, one spoil_frame line each */
+  cfec_spoil_t spoil[CFEC_MAX_SPOILS];
   int count_core;              /* logical core whose markers add count_offset to the frame count */
   int count_first;             /* first and last transmitter frame offset */
   int count_last;
@@ -132,6 +142,7 @@ enum {
 
 void cfec_case_defaults(cfec_case_t *spec);
 int cfec_case_load(cfec_case_t *spec, const char *path);
+uint64_t cfec_case_spoil_mask(const cfec_case_t *spec, int core, int frame);
 
 /* CHANNEL */
 typedef struct cfec_tx_frame {
