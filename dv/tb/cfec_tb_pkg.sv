@@ -78,6 +78,7 @@ package cfec_tb_pkg;
   import "DPI-C" function int cfec_dpi_reset_split();
   import "DPI-C" function longint cfec_dpi_decoder_event(input int which);
   import "DPI-C" function int cfec_dpi_flip_frame(input int k);
+  import "DPI-C" function int cfec_dpi_spoiled_bits(input int frame);
   import "DPI-C" function void cfec_dpi_close();
   import "DPI-C" function longint cfec_dpi_step();
   import "DPI-C" function int cfec_dpi_request_apply(
@@ -169,6 +170,7 @@ package cfec_tb_pkg;
     bit       draining;  // no beat will follow and the model has run on
     bit       flagged_frame[int];  // transmitter frames with a flagged beat
     bit       finished_frame[int];  // transmitter frames taken whole
+    logic [BLOCKS_PER_FRAME-1:0] flagged_blocks[int];  // flagged at their middle beat, per transmitter frame
 
     // Frame choice after a truncation, one entry per candidate model frame
     bit       choosing;
@@ -489,6 +491,14 @@ package cfec_tb_pkg;
       end else begin
         flagged_beats++;
         flagged_frame[count] = 1'b1;
+      end
+
+      // Block flags, each from the beat that holds the block's middle payload bit
+      for (int block = 0; block < BLOCKS_PER_FRAME; block++) begin
+        if ((block * BLOCK_PAYLOAD + BLOCK_PAYLOAD / 2) / TDATA_W == beat_index) begin
+          if (!flagged_blocks.exists(count)) flagged_blocks[count] = '0;
+          if (beat.user[TUSER_FLAGGED]) flagged_blocks[count][block] = 1'b1;
+        end
       end
 
       // Latency of every block ending in this beat

@@ -1168,6 +1168,114 @@ module cfec_top_tb;
     end
   endfunction
 
+  // MISSED ALIGNMENT WORDS
+  // With +expect_missed=K a frame whose alignment word the case spoils in more
+  // than AW_TOL bits must leave with every block flagged, and after the first
+  // K frames at the sink the frames must follow one another with every other
+  // block unflagged. The blocks next to a missed frame pair with erased bits,
+  // and a miscorrection there can carry the flag on, so a frame on either side
+  // may have flagged blocks that run on without a gap from the missed frame.
+  // The lane stays locked, so LOCK_LOST must never be pending and STATUS must
+  // show every enabled lane locked at the end.
+  localparam int MISSED_DECODED_MIN = 4;  // unflagged frames needed after the last miss
+
+  int missed_after;
+
+  function automatic bit word_missed(int frame);
+    return cfec_dpi_spoiled_bits(frame) > int'(cfec_dpi_case("cfg_align") & 'h3F);
+  endfunction
+
+  // Block 0 first, for printing
+  function automatic logic [BLOCKS_PER_FRAME-1:0] in_block_order(logic [BLOCKS_PER_FRAME-1:0] flags);
+    logic [BLOCKS_PER_FRAME-1:0] reversed;
+    for (int block = 0; block < BLOCKS_PER_FRAME; block++) reversed[BLOCKS_PER_FRAME-1-block] = flags[block];
+    return reversed;
+  endfunction
+
+  // Flags left once the runs that touch a missed neighbour are taken away
+  function automatic logic [BLOCKS_PER_FRAME-1:0] flags_apart(int frame,
+                                                               logic [BLOCKS_PER_FRAME-1:0] flags);
+    if (word_missed(frame - 1)) begin
+      for (int block = 0; block < BLOCKS_PER_FRAME && flags[block]; block++) flags[block] = 1'b0;
+    end
+    if (word_missed(frame + 1)) begin
+      for (int block = BLOCKS_PER_FRAME - 1; block >= 0 && flags[block]; block--) flags[block] = 1'b0;
+    end
+    return flags;
+  endfunction
+
+  task automatic check_missed_words();
+    logic [31:0] status;
+    logic [31:0] raw;
+    logic [ 3:0] enabled;
+    int          seen;
+    int          first;
+    int          previous;
+    int          missed;
+    int          decoded_after;
+
+    // Lock at the end of the run
+    enabled = 4'(cfec_dpi_case("cfg_mode") >> 4);
+    apb_read(ADDR_STATUS, status);
+    apb_read(ADDR_IRQ_RAW, raw);
+    if ((status[7:4] & enabled) != enabled) begin
+      fail($sformatf("STATUS.LANE_LOCKED is %b with CORE_EN %b", status[7:4], enabled));
+    end
+    if (raw[3]) fail("LOCK_LOST is pending");
+
+    // Block flags of every frame at the sink
+    seen = 0;
+    first = -1;
+    previous = -1;
+    missed = 0;
+    decoded_after = 0;
+    foreach (scoreboard.finished_frame[frame]) begin
+      logic [BLOCKS_PER_FRAME-1:0] flags;
+      seen++;
+      if (seen <= missed_after) continue;
+      if (first < 0) first = frame;
+      if (previous >= 0 && frame != previous + 1) begin
+        fail($sformatf("frame %0d follows frame %0d at the sink", frame, previous));
+      end
+      previous = frame;
+      flags = scoreboard.flagged_blocks.exists(frame) ? scoreboard.flagged_blocks[frame] : '0;
+      if (word_missed(frame)) begin
+        $display("missed: frame %0d, %0d bits of its word wrong, flags of blocks 0 to 5 %b", frame,
+                 cfec_dpi_spoiled_bits(frame), in_block_order(flags));
+        if (flags != '1) begin
+          fail($sformatf("frame %0d missed its word and left the flags of blocks 0 to 5 %b",
+                         frame, in_block_order(flags)));
+        end
+        missed++;
+        decoded_after = 0;
+        continue;
+      end
+      if (word_missed(frame - 1) || word_missed(frame + 1) || cfec_dpi_spoiled_bits(frame) > 0) begin
+        $display("missed: frame %0d, %0d bits of its word wrong, flags of blocks 0 to 5 %b", frame,
+                 cfec_dpi_spoiled_bits(frame), in_block_order(flags));
+      end
+      if (flags_apart(frame, flags) != 0) begin
+        fail($sformatf("frame %0d left the flags of blocks 0 to 5 %b", frame, in_block_order(flags)));
+      end else if (missed > 0 && flags == 0) begin
+        decoded_after++;
+      end
+    end
+
+    // Every missed word sent in the run is in the frames checked
+    for (int frame = 0; frame <= int'(run_clocks) / frame_clocks; frame++) begin
+      if (word_missed(frame) && (frame < first || frame > previous)) begin
+        fail($sformatf("frame %0d with a missed word was not among the frames checked", frame));
+      end
+    end
+    $display("missed: %0d frames missed their word, %0d frames decoded after the last", missed,
+             decoded_after);
+    if (missed == 0) fail("no frame with a missed word came out");
+    if (decoded_after < MISSED_DECODED_MIN) begin
+      fail($sformatf("only %0d frames decoded after the last missed word, at least %0d are needed",
+                     decoded_after, MISSED_DECODED_MIN));
+    end
+  endtask
+
   // The sticky source shows an alarm at any boundary, the unsynchronized ones
   // included, which the model does not check
   task automatic check_no_id_alarm();
@@ -1452,6 +1560,7 @@ module cfec_top_tb;
     if (!$value$plusargs("presetn_after_frame=%d", presetn_after_frame)) presetn_after_frame = -1;
     if (!$value$plusargs("reset_after_resync=%d", reset_after_resync)) reset_after_resync = -1000;
     expect_decoded     = $test$plusargs("expect_decoded");
+    if (!$value$plusargs("expect_missed=%d", missed_after)) missed_after = -1;
     check_block_flags  = $test$plusargs("check_block_flags");
     sink_beat           = 0;
     sink_blocks         = 0;
@@ -1586,6 +1695,7 @@ module cfec_top_tb;
       read_counters();
     end
     if (expect_no_id_alarm) check_no_id_alarm();
+    if (missed_after >= 0) check_missed_words();
     cfec_dpi_hold(0);
     finish_run();
   end
