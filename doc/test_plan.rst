@@ -212,6 +212,20 @@ clock of the change, and only ``aligner_apply_n32`` can show an early take.
        change, and takes the next one
      - ``aligner_apply_n32``, ``aligner_apply_n128``, ``top_mix13_n32``
      -
+   * - a frame whose alignment word misses in lock leaves with every block
+       flagged while the lane stays locked, and the frames after it decode,
+       in both modulations, with three cores and at both sizes
+     - ``top_qpsk_aw_miss_n32``, ``top_qam16_aw_miss_n32``,
+       ``top_qpsk_three_core_aw_miss_n32``, ``top_qpsk_aw_miss_n128``
+     -
+   * - ``UNLOCK_CNT`` - 1 misses in a row, a match and one more miss, with no
+       unlock
+     - ``top_qpsk_aw_miss_run_n32``
+     -
+   * - an alignment word in lock with exactly ``AW_TOL`` wrong bits, which
+       matches, and one with ``AW_TOL`` + 1, which misses
+     - ``top_qpsk_aw_tolerance_n32``
+     -
 
 Deskew and lane reorder
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -732,6 +746,22 @@ mark, and the frame before it must be ``resync_frame`` - 1. The model must put
 the discontinuity mark on the same frame. ``count_core``, ``count_first``, ``count_last`` and
 ``count_offset`` add an offset to the frame count in the markers of one
 logical core over a span of transmitter frames, with the check field right.
+
+The case keys ``spoil_core``, ``spoil_first`` and ``spoil_last`` spoil the
+alignment words of one logical core over a span of transmitter frames in their
+first 16 bits. With ``spoil_bits`` those words have exactly that many bits
+wrong instead, spread evenly over the word, and each ``spoil_frame`` line
+spoils one more word of the same core with a count of its own. With
+``+expect_missed=K`` every frame whose word has more than ``AW_TOL`` wrong bits
+must leave with all six blocks flagged, and after the first K frames at the
+sink the frames must follow one another with every other block unflagged. The
+blocks next to a missed frame pair with erased bits, and a miscorrection there
+can carry the flag further, so the frames on either side may hold a run of
+flagged blocks that reaches the missed frame. At least four frames must
+decode after the last miss. At the end ``STATUS.LANE_LOCKED`` must show every
+enabled lane, and ``LOCK_LOST`` must never have been pending.
+``top_qpsk_aw_miss_n32`` also runs the APB traffic below, which compares
+``STATUS`` with the model while the stream flows.
 
 Other options make a case fail unless the event it was written for is seen.
 With ``+expect_unflagged_after=2`` the noiseless cases allow flagged beats only
