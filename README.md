@@ -23,11 +23,12 @@ on APB4.
 ```
 
 This is version 1.0, the first release, which the `ID` register reports as
-0xCFEC_0100, with five mends of its RTL made since (rows R33 to R37 of the
+0xCFEC_0100, with six mends of its RTL made since (rows R33 to R38 of the
 design review): silent clock words are erased, `STATUS.CORE_FAULT` and its
 interrupt follow the active `CORE_EN`, the read side's search after a
 resynchronization and its late-lane participation follow the specification,
-and the register checker leaves `pwdata` free in reads. Every feature of the release is built, every target is met at full
+the register checker leaves `pwdata` free in reads, and a frame whose
+alignment word missed in lock is erased. Every feature of the release is built, every target is met at full
 size, every block of the reduced build is laid out clean, and no data
 corruption or hang is known. What is not met or not checked is listed under
 Known issues.
@@ -96,7 +97,7 @@ notes.
 | Ports: 128 complex samples of 8-bit I and Q per core, an enhancement factor per tributary and block, a 1,024-bit AXI4-Stream with `tlast` per frame and `tuser` flags, 32-bit APB4 | built as in Top-level ports of the interface specification | `make test` (every top-level case) |
 | LLR combiner, QPSK and 16QAM max-log demapping, 3-bit soft bits, erasures | built, unit tested, top level in both modulations. Soft bits leave 2 clocks after the sample ports, with no sample delay line. The samples and settings are captured on the free-running clock, and only the output register sits behind the core's clock gate. A clock word whose symbol lanes are all below 8 in magnitude is erased, so a fiber whose cores all collapse leaves flagged blocks from the first silent clock. | `make test` (`combiner_n32`, `combiner_n128`, `combiner_numpy`, `top_qam16_noisy_n128`, `top_qpsk_cores_collapse_n32`, `top_qam16_cores_collapse_n32`, `top_qpsk_three_core_collapse_n32`, `top_qpsk_cores_collapse_n128`) |
 | Channel-quality tracker, EWMA, enhancement-factor correction, core fault with hysteresis, pre-FEC BER estimate | built, unit tested. The factor strobed with a group sets the thresholds of the next group, and a fault in a group that a held set skipped is still erased. `BER_EDGE`, `EWMA_SHIFT` and the fault settings travel down the pipeline with the word they govern, so an apply or `presetn` changes them exactly at its load clock. | `make test` (`combiner_n32`, `combiner_n128`, `top_qpsk_factor_swing_n32`, `top_qpsk_fault_short_group_n32`, `top_qpsk_apb_presetn_tracker_n32`) |
-| Frame aligner, lock and unlock hysteresis, core ID and frame count, one overhead clock in 97 (1.0%) | built, unit tested. Core IDs come only from markers whose alignment word matched and whose ID field checks, so they are found with the default settings at the 16QAM threshold. | `make test` (`aligner_n32`, `aligner_n128`, `aligner_apply_n32`, `top_qam16_core_id_n32`, `model_core_id_qam16_n128`) |
+| Frame aligner, lock and unlock hysteresis, core ID and frame count, one overhead clock in 97 (1.0%) | built, unit tested. Core IDs come only from markers whose alignment word matched and whose ID field checks, so they are found with the default settings at the 16QAM threshold. A frame whose alignment word missed in lock leaves erased, so cores that freeze at any value, a constellation point included, give flagged blocks from the first missed word on. Before it, the blocks of the frame in which they froze that hold only frozen samples can leave unflagged, as the specification states in Retirement, drain and flags. | `make test` (`aligner_n32`, `aligner_n128`, `aligner_apply_n32`, `top_qam16_core_id_n32`, `model_core_id_qam16_n128`, `top_qpsk_aw_miss_n32`, `top_qpsk_aw_miss_run_n32`, `top_qpsk_aw_tolerance_n32`, `top_qam16_aw_miss_n32`, `top_qpsk_three_core_aw_miss_n32`, `top_qpsk_aw_miss_n128`, `top_qpsk_cores_freeze_n32`, `top_qpsk_cores_freeze_ones_n32`, `top_qpsk_cores_freeze_offset_n32`, `top_qam16_cores_freeze_n32`, `top_qam16_cores_freeze_offset_n32`, `top_qpsk_three_core_freeze_n32`, `top_qpsk_cores_freeze_n128`, `top_qpsk_zero_payload_n32`, `top_qpsk_ones_payload_n32`) |
 | Deskew of 2,048 DP symbols (32 clocks in QPSK, 64 in 16QAM), remap, substitution, resynchronization rules | built, unit tested, top level with swap, slip and maximum skew. Every resynchronization is reported to the decoder, which flushes the window. Both edges of the synchronized state are fixed in clocks, and an apply or `CTRL.RESYNC` is checked in every clock from 4 before to 4 after each of them. | `make test` (`deskew_n32`, `deskew_n128`, `top_qpsk_skew_limit_n128`, `top_qpsk_swap_slip_n128`, `top_qpsk_sync_*`, `top_qpsk_stop_idle_n32`, `top_qpsk_stop_idle_n128`, `top_qpsk_resync_boundary_n32`, `top_qpsk_count_jump_overflow_n32`, `top_qpsk_count_jump_overflow_n128`) |
 | Cross-core interleaver, four and three cores | built, unit tested, top level with three cores | `make test` (`interleaver_n32`, `interleaver_n128`, `top_qpsk_three_core_n32`, `top_qam16_three_core_n32`) |
 | Window memory, 8 slots of 3 bits a position (393,216 bits at N = 128) | built, unit tested | `make test` (`window_n32`, `window_n128`) |
@@ -129,8 +130,8 @@ the product's figures.
 | Engine-cycles active at 1 dB above threshold | at most 25% | met, 11.6% at 8.7 dB, 1.05 dB above the measured threshold of 7.65 dB | `make test` (`top_qpsk_target3_n128`) |
 | Window writes (flips) per bit position at 1 dB above threshold | at most 5% | met, 0.33% at 8.7 dB, 1.05 dB above the measured threshold of 7.65 dB | `make test` (`top_qpsk_target3_n128`) |
 | Commit budget P, smallest power of two within 0.05 dB of unlimited | rule of Threshold sweep in the test plan | met by P = 8, the RTL's value. P = 8 is 0.042 dB above unlimited with reliability marks and 0.043 dB without, each with a standard error of 0.002 dB (four and six seed sets of 12,000 blocks a point). | `make sweep` with the budget run's arguments (Threshold sweep in the test plan) |
-| Full-size clock, 2.5 ns | no negative setup or hold slack at WC and BC | not met. The whole full-size top, synthesized from the RTL before this release's changes to the read side and the tracker, meets the clock on every register path after synthesis, +223.4 ps at WC and +1,393.1 ps at BC with ideal clocks. The two changed units, synthesized alone at full size from this release, meet it with +1,482.9 ps (deskew) and +1,148.1 ps (tracker) at WC. The unbuffered `rst_n` net (-6,393.1 ps at WC) and hold at BC (-11.9 ps) wait for placement and the clock tree, and the full size is not laid out. | `make synth SYN_BUILD=full SYN_TOP=cfec_top` |
-| Layout sign-off of the reduced build | every block routed, no router DRC violation, no negative setup or hold slack at WC and BC | met. All 25 blocks are clean from the RTL of this release with the SDC's 75 ps minimum input delay. | `make pnr` |
+| Full-size clock, 2.5 ns | no negative setup or hold slack at WC and BC | not met. The whole full-size top of this version meets the clock on every register path after synthesis, +223.4 ps at WC and +1,393.1 ps at BC with ideal clocks. The unbuffered `rst_n` net (-6,368.8 ps at WC) and hold at BC (-11.9 ps) wait for placement and the clock tree, and the full size is not laid out. | `make synth SYN_BUILD=full SYN_TOP=cfec_top` |
+| Layout sign-off of the reduced build | every block routed, no router DRC violation, no negative setup or hold slack at WC and BC | met. All 25 blocks are clean with the SDC's 75 ps minimum input delay, each from RTL that is this version's for the block. | `make pnr` |
 | CI time, six targets | half an hour | met on eight cores, not on two. This version took 21 min 32 s on eight cores. Release 1.0 took 1 h 4 min 45 s on two (`taskset`) with layouts and syntheses on the other six cores, within the CI's limit of 120 minutes. A two-core run of this version was not finished (see Known issues). | `.ci/run` |
 
 Target 1 is checked on every block at full size with `tready` held high, the
@@ -149,8 +150,8 @@ Threshold sweep of the implementation notes.
 | Full-size decoder smoke case with errors (`decoder_smoke_errors_n128`) | passes on this release (12 min 8 s, most of it the build) | `make test-full` |
 | Decoder against the C model, bit for bit, N = 32 and 128 | passes, with the review cases, idle clocks near every shift (`decoder_idle_n32`), a late crossing commit into the retiring pair (`decoder_late_n32`) and a flush with forced shifts (`decoder_flush_n32`) | `make test` (`decoder_*`) |
 | Commit arbiter against a slot-by-slot reference of Arbitration rules 1 to 5, N = 32 and 128 | passes, with early and late stale drops (also after a shift) and same-slot drops. No budget drop can occur at N = 32, so the budget is checked by `arbiter_budget`, the full-size decoder cases and the full-size arbiter testbench, which passes on this release with the merged flips of every slot checked against its reference (3 min 34 s). | `make test` (`arbiter_n32`, `arbiter_budget`), `make -f dv/unit/arbiter/arbiter.mk run N=128` |
-| Top level against the C model, bit for bit, N = 128 | 26 cases pass (QPSK and 16QAM, noisy, maximum skew, three cores in both modulations, swap with a slip, a core that dies and returns, a stall pattern, both resets, a modulation change, a round trip through the shadow registers, a core-count change, five resynchronization cases, two drawn mixes with resets, two edges of the synchronized state and a stopped port with 16 idle clocks before its read time) | `make test` (`top_*_n128`) |
-| Every unflagged beat against the transmitted payload | checked on every beat of every top-level case | `make test` (`top_*`) |
+| Top level against the C model, bit for bit, N = 128 | 28 cases pass (QPSK and 16QAM, noisy, maximum skew, three cores in both modulations, swap with a slip, a core that dies and returns, a stall pattern, both resets, a modulation change, a round trip through the shadow registers, a core-count change, five resynchronization cases, two drawn mixes with resets, two edges of the synchronized state, a stopped port with 16 idle clocks before its read time, cores that freeze at a constellation point and an alignment word missed in lock) | `make test` (`top_*_n128`) |
+| Every unflagged beat against the transmitted payload | checked on every beat of every top-level case. The frozen-core cases that freeze inside a frame allow a wrong unflagged block only among the blocks of that frame that the specification's limit names (`+limit_frame`, `+limit_blocks`), and fail unless one of them is seen. | `make test` (`top_*`) |
 | Corner cases of the requirements | pass: a core dies mid-frame (`top_qpsk_core_dies_n32`, `top_qpsk_core_dies_n128`), swapped cores (`top_qpsk_swap_n32`, `top_qpsk_swap_slip_n128`), skew at the limit while a core slips (`top_qpsk_skew_slip_n32`), a stall pattern flows out flagged (`decoder_stall_n32`, `top_qpsk_stall_n32`, `top_qpsk_stall_n128`), and a modulation change under traffic (`top_qpsk_mode_change_n32`, `top_qpsk_mode_change_n128`) | `make test` |
 | Component code against galois, m = 8 and 6, and combiner against a NumPy max-log demapper | pass | `make test` (`code_galois`, `combiner_numpy`) |
 | Syndrome store invariant at 8 by 8 | proved by k-induction, one task per store | `make formal` |
@@ -160,7 +161,7 @@ Threshold sweep of the implementation notes.
 | Line, branch and cover-point coverage of the N = 32 and unit runs | 546 of 546 lines, 847 of 848 branches and all 89 planned cover points, with `c_budget_drop` excluded with its reason. A waiver whose text has moved fails the target. | `make coverage` |
 | Mutants, 33 deliberate test bugs in `mutants/ci.list` (m05, m11, m23 and m31 to m35 dropped, m36 to m41 drawn) | 33 passed in the eight-core `.ci/run` of this version: 32 killed by their tests and m14 proved equivalent with eqy (`mutants/m14.eqy`). None is waived. m39 to m41 (drawn from the blocks split out of the arbiter, the window and the store) added 109 s of build and run time, measured beside other builds. | `make mutants` |
 | Synthesized output stage (N = 32) started from X in Icarus | every control output known from the first clock after reset | `make gate GATE_TOP=cfec_output_stage` |
-| Synthesized reduced top of this version started from X in Icarus | every control output known from the first clock after reset (`make gate` took 12 min 25 s after the synthesis, with both of its checks) | `make gate` |
+| Synthesized reduced top of this version started from X in Icarus | every control output known from the first clock after reset (`make gate` took 12 min 40 s after the synthesis, with both of its checks) | `make gate` |
 | The same netlist against the C model in Verilator on `qpsk_noisy_n32` | passes, 48 frames and 2,755 beats bit for bit, at most 172 clocks of latency | `make gate` |
 
 The proof times are given in Formal proofs, and the gate-level checks are
@@ -170,7 +171,7 @@ described in the implementation notes. `make gate` is not part of CI.
 
 The full size goes through `make synth` only. `make pnr` lays out the reduced
 build (N = 32, 20 engines) unit by unit from the same config and SDC, because
-the reduced top is 560,405 cells. The window goes as its slot, its crossbar,
+the reduced top is 560,553 cells. The window goes as its slot, its crossbar,
 its two RAM wrappers and its fill, drain and lookup blocks, the syndrome store
 as its slot, its bypass and its fill, decode and read blocks, the commit
 arbiter as its check, budget and select stages, and every other unit whole.
@@ -179,10 +180,10 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Run | Result |
 |---|---|
 | `make elab` on the full, reduced and proof builds | no unintended latch, combinational loop, undriven or multiply driven net, in the `.ci/run` of this version |
-| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` on this version | 560,180 cells, synthesis in 5 min 42 s at 1.7 GB, +890.2 ps setup at WC and +1,717.6 ps at BC from register to register, and -11.9 ps hold at BC with ideal clocks. The unbuffered `rst_n` input is -771.1 ps at WC before placement. The crossbar's earliest arrival at the lookup's marks inputs is 96.2 ps at BC. |
-| `make synth SYN_BUILD=full SYN_TOP=cfec_top` on this version | ran to its end without error. 4,060,203 cells and 93 macros, synthesis in 30 min 1 s at 10.3 GB and one OpenSTA run per corner (4 min 49 s and 4 min 37 s, 14.5 GB at the most), with layouts and tests beside it. Every register path meets the clock, +223.4 ps at WC and +1,393.1 ps at BC (the arbiter's budget scan), with ideal clocks, and so does every named path between units that starts at a register. `rst_n` is -6,368.8 ps at WC before it is buffered, and hold is -11.9 ps at BC. |
-| `make synth SYN_BUILD=full SYN_TOP=<unit>`, last run of each unit | every unit meets setup from register to register at both corners. The combiner (45,980 cells, +1,693.6 / +2,092.4 ps), the registers (15,551 cells, +1,567.8 / +2,020.7 ps) and the deskew (50,434 cells and 52 macros, +1,474.1 / +1,978.4 ps) were synthesized from this version. |
-| `make pnr` | 25 of 25 blocks clean from one SDC. The three blocks whose RTL changed after release 1.0 were laid out again from this version and are clean: the combiner (3,617 cells placed, +1,192.1 / +1,472.7 ps setup, +12.6 / +14.5 ps hold, 9 min 9 s and 2.2 GB), the registers (16,767 cells placed, +628.0 / +807.8 ps setup, +29.7 / +30.9 ps hold, 24 min 29 s and 5.8 GB) and the deskew (13,810 cells and 4 macros, +588.7 / +775.4 ps setup, +23.7 / +4.6 ps hold, 16 min 55 s and 4.9 GB). The other 22 blocks were laid out from release 1.0, whose RTL for them is that of this version except for a new package constant that they do not use. The arbiter's select stage (43,578 cells placed, +274.6 / +611.1 ps setup, +73.1 / +40.7 ps hold, 59 min 36 s and 14.7 GB from global routing on) routed clean alone on the machine. The tracker (44,459 cells placed, +656.0 / +1,405.7 ps setup, +40.4 / +13.3 ps hold) and the window's lookup (+758.7 / +858.2 ps setup, +26.7 / +29.7 ps hold, with its crossbar inputs given 70 ps, three quarters of their earliest arrival of 96.2 ps) are clean as well. |
+| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` on this version | 560,553 cells, synthesis in 6 min 16 s at 1.7 GB, +890.2 ps setup at WC and +1,717.6 ps at BC from register to register, and -11.9 ps hold at BC with ideal clocks. The unbuffered `rst_n` input is -771.1 ps at WC before placement. The crossbar's earliest arrival at the lookup's marks inputs is 96.2 ps at BC. |
+| `make synth SYN_BUILD=full SYN_TOP=cfec_top` on this version | ran to its end without error. 4,061,521 cells and 93 macros, synthesis in 44 min 32 s at 10.3 GB and one OpenSTA run per corner (6 min 17 s and 7 min 10 s, 14.5 GB at the most), with a layout, a synthesis, a gate-level run and tests beside it. Every register path meets the clock, +223.4 ps at WC and +1,393.1 ps at BC (the arbiter's budget scan), with ideal clocks, and so does every named path between units that starts at a register. `rst_n` is -6,368.8 ps at WC before it is buffered, and hold is -11.9 ps at BC. |
+| `make synth SYN_BUILD=full SYN_TOP=<unit>`, last run of each unit | every unit meets setup from register to register at both corners. The aligner (50,659 cells, +1,472.2 / +1,989.8 ps) was synthesized from this version, and the combiner (45,980 cells, +1,693.6 / +2,092.4 ps), the registers (15,551 cells, +1,567.8 / +2,020.7 ps) and the deskew (50,434 cells and 52 macros, +1,474.1 / +1,978.4 ps) from RTL that is this version's for them. |
+| `make pnr` | 25 of 25 blocks clean from one SDC. The four blocks whose RTL changed after release 1.0 were laid out again and are clean: the aligner from this version (6,304 cells placed, +1,251.9 / +1,472.3 ps setup, +9.5 / +15.2 ps hold, 11 min 16 s and 2.8 GB), and from RTL that is this version's for them the combiner (3,617 cells placed, +1,192.1 / +1,472.7 ps setup, +12.6 / +14.5 ps hold, 9 min 9 s and 2.2 GB), the registers (16,767 cells placed, +628.0 / +807.8 ps setup, +29.7 / +30.9 ps hold, 24 min 29 s and 5.8 GB) and the deskew (13,810 cells and 4 macros, +588.7 / +775.4 ps setup, +23.7 / +4.6 ps hold, 16 min 55 s and 4.9 GB). The other 21 blocks were laid out from release 1.0, whose RTL for them is that of this version except for a new package constant that they do not use. The arbiter's select stage (43,578 cells placed, +274.6 / +611.1 ps setup, +73.1 / +40.7 ps hold, 59 min 36 s and 14.7 GB from global routing on) routed clean alone on the machine. The tracker (44,459 cells placed, +656.0 / +1,405.7 ps setup, +40.4 / +13.3 ps hold) and the window's lookup (+758.7 / +858.2 ps setup, +26.7 / +29.7 ps hold, with its crossbar inputs given 70 ps, three quarters of their earliest arrival of 96.2 ps) are clean as well. |
 
 ## Known issues
 
@@ -208,7 +209,6 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Lost rule while core IDs are pending | a lane that is locked and in time but has no accepted core ID yet is not usable, so its frames count as lost (Deskew and lane reorder in the specification). After a change of modulation or core count, a `LOST_FRAMES` below `ID_PERSIST` therefore resynchronizes the read side while the IDs are being accepted. Those frames are erased either way, so only `RESYNCS` and the `RESYNC` interrupt show it. A rule that counts such lanes as usable was tried in the read side and the model. The two still differed on `RESYNCS` in 24 cases after a mode or core-count change, the cause was not traced, and the release keeps the read side's rule. |
 | Counters across a lone datapath reset | the model does not time the design's drain, so the blocks that `rst_n` cuts short are found from the design's `BLOCKS_DECODED` in the first snapshot after the reset, which must lie at most four blocks below the model's count. The decoder counters are then compared exactly at every snapshot, `FRAMES_OUT` within the two clocks before it, and every counter exactly at the end of the case (`top_qpsk_apb_rst_counters_n32`). |
 | Drawn mixes and resets | mixes 1 to 46 draw no reset. Mixes 47 to 62 draw one `rst_n` and one `presetn` each but no APB traffic, and at most one reset of a mix is timed from a resynchronization. A case with a reset skips the comparison of the counters and `IRQ_RAW` at its end, so counters across `rst_n` are compared only by `top_qpsk_apb_rst_counters_n32`. The reset offsets are placed from predicted frame ends that ignore idle clocks, so a reset can land a few clocks from its drawn offset, and the run prints where it fell. |
-| Cores frozen at a constellation point | the silent-word rule catches collapsed samples below 8 in magnitude. Samples that every core holds at one constellation point (a frozen equalizer) are not silent and give constant bits, and where those bits form the all-zero or the all-ones braid, both of them codewords, the blocks leave unflagged until the aligners unlock after `UNLOCK_CNT` missed alignment words. This was found by reasoning and is not tested. |
 | Core-fault mask at an apply's load clock | the specification gives the clock of the mask (Core faults and BER). `top_qpsk_core_fault_stopped_n32` reads `STATUS` and `IRQ_RAW` a frame before the apply and two frames after its load, so a fault that enters in the load clock itself is checked by no test in `dv/tests.list`. |
 | Participation history | the read side looks for the start of R-1 among a lane's three newest starts (Deskew and lane reorder in the specification). A lane whose markers give two wrong counts that pass their check, or that runs more than a frame ahead, can drop out of the late-lane rule where an unbounded history would keep it. |
 | APB checks left out | the register checker does not require `pprot` stable from setup to access or `pstrb` low in reads, and the gate-level reset testbench drives `pwdata` at zero in its reads. |
