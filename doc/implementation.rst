@@ -7,8 +7,7 @@ flow on ASAP7 synthesizes and lays it out from one config (``syn/config.mk``)
 and one SDC (``syn/constraints.sdc``). The product's figures come from the full
 size (N = 128). Layout runs on the reduced build (N = 32, 20 engines), one unit
 at a time. Each figure below names the make target that measured it, or says
-how it was taken outside the make targets. Every run below took its RTL from
-before the aligner erased the frames whose alignment word missed in lock.
+how it was taken outside the make targets.
 
 Most runs shared an 8-core machine with 24 GB with other builds, so their wall
 times are several times what an idle machine gives. The tables give the load
@@ -123,10 +122,11 @@ In the full build nearly all of the time is Verilator's. Run on its own, its
 ``-Wall`` pass took 178 s of CPU and 2.5 GB, and slang took 2 s and 0.6 GB,
 at a load average of about 23.
 
-The first row below is a ``make test`` run. The others ran ``.ci/run`` on
-clean clones with an empty home and compiler cache, except the two runs in the
-CI that landed a version and the second row, which had an empty compiler cache
-only. All ran on an 8-core machine with 24 GB, and all ran ``make lint`` alone
+The first and last rows below are ``make test`` runs. The others ran
+``.ci/run`` on clean clones with an empty home and compiler cache, except the
+two runs in the CI that landed a version and the second row, which had an
+empty compiler cache only. All ran on an 8-core machine with 24 GB, and the
+``.ci/run`` rows before the last release candidate ran ``make lint`` alone
 before the other targets.
 
 .. list-table::
@@ -213,23 +213,37 @@ before the other targets.
      - not recorded
      - 1 h 4 min 45 s
      -
-   * - ``taskset -c 0,1 .ci/run`` on this version, stopped after about 60 min in
-       ``make test`` with 168 cases passed and none failed
+   * - ``taskset -c 0,1 .ci/run`` on this version before the erasure, stopped
+       after about 60 min in ``make test`` with 168 cases passed and none
+       failed
      - 2
      - not recorded
      - not finished
      -
-   * - ``.ci/run`` on this version, the first five minutes beside a
-       gate-level run. ``make coverage`` failed on the read side's waiver,
-       whose line had moved.
+   * - ``.ci/run`` on this version before the erasure, the first five
+       minutes beside a gate-level run. ``make coverage`` failed on the read
+       side's waiver, whose line had moved.
      - 8
      - not recorded
      - 21 min 32 s
      -
+   * - ``make test TEST_JOBS=5 TEST_MEMORY=14`` on this version, before the
+       six top-level cases for alignment words missed in lock were added
+     - 5
+     - not recorded
+     - 1,216 s
+     -
 
-In the eight-core run of this version ``make test`` passed 233 cases in 825 s
-on seven cores and 13 GB with ``make lint`` beside it, and ``make elab`` ran
-after it, because less than 20 GB was free at the start. ``make formal`` and
+The aligner of this version erases every data clock of a frame whose
+alignment word missed in lock. The two ``.ci/run`` rows of this version were
+made on its RTL before that erasure, and ``.ci/run``, ``make coverage`` and
+``make mutants`` have not yet run on the RTL with it. The last row is a
+``make test`` run on that RTL, which passed 242 cases and failed none with
+14 GB.
+
+In the eight-core run before the erasure ``make test`` passed 233 cases in
+825 s on seven cores and 13 GB with ``make lint`` beside it, and ``make elab``
+ran after it, because less than 20 GB was free at the start. ``make formal`` and
 ``make mutants`` (33 rows) passed. After the read side's waiver was moved with
 its line, ``make coverage`` was repeated on the same data and passed.
 
@@ -305,14 +319,16 @@ made before the output register's flags were reset failed with ``tlast`` and
 ``tuser`` unknown on all 256 clocks, as it should.
 
 The Verilator check runs the top-level testbench on ``qpsk_noisy_n32`` (seed
-2) without its decoder probes. On the reduced netlist of this release it
-passed 48 frames and 2,755 beats bit for bit, with at most 172 clocks of
-latency. The build and run took about 25 minutes on two cores beside a CI
-run. On the netlist of release 1.0, with the read side's new edges, the
-tracker's carried settings and the new ``ID``, ``make gate`` passed both checks
-with the same figures in 9 min 53 s after its synthesis, beside a layout. On
-the netlist of this version it passed both again with the same figures, in
-12 min 25 s after its synthesis, beside a CI run.
+2) without its decoder probes. On the reduced netlist of this version it
+passed 48 frames and 2,755 beats bit for bit (67 of them flagged), with at
+most 172 clocks of latency over 288 blocks. ``make gate`` passed both checks
+in 12 min 40 s after the synthesis, beside the full-size synthesis.
+
+The netlists of release 1.0 and of an earlier release candidate gave the same
+frames, beats and latency. On release 1.0, with the read side's new edges,
+the tracker's carried settings and the new ``ID``, ``make gate`` took 9 min
+53 s after its synthesis, beside a layout. On the earlier candidate the build
+and run took about 25 minutes on two cores beside a CI run.
 
 Full-size arbiter testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -348,7 +364,9 @@ Mutants
 m16 (one more clock edge for a disabled combiner) is killed by
 ``combiner_n32``, because the combiner's checker counts the edges of the gated
 clock in every clock against the rule of a stopped core. No row is waived. m14
-is proved equivalent with eqy on every run. m23 and m32 to m35 left the table
+is proved equivalent with eqy on every run. On the RTL with the erasure of
+frames missed in lock, ``mutants/m14.eqy`` was run by hand with the m14 fault
+applied and passed in 25 s. m23 and m32 to m35 left the table
 because they did not build, since their faults trip the elaboration check of
 the three-core gearbox, and m31 because its line is gone. m05 and m11 left it
 because their lines went when the arbiter and the window were restructured,
@@ -424,10 +442,10 @@ Runs
      - Worst setup slack WC / BC
      - Time / peak memory
    * - ``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``, this version
-     - 560,180
+     - 560,553
      - 6 fakeregfile_128x64
      - +890.2 / +1,717.6 ps
-     - 5 min 42 s / 1.7 GB
+     - 6 min 16 s / 1.7 GB
    * - ``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``, release 1.0
      - 560,405
      - 6 fakeregfile_128x64
@@ -585,11 +603,13 @@ Runs
      - none
      - +1,831.4 / +2,159.4 ps
      - 3 min 42 s / 1.0 GB
-   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_aligner`` (one of 4)
-     - 50,049
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_aligner`` (one of 4), frames
+       missed in lock erased
+     - 50,659
      - none
-     - +1,549.3 / +2,024.0 ps
-     - 3 min 32 s / 0.4 GB
+     - +1,472.2 / +1,989.8 ps from register to register. From the input ports
+       +1,169.8 / +1,450.9 ps. Hold +50.9 / +26.7 ps with ideal clocks.
+     - 1 min 50 s / 0.4 GB
    * - ``make synth SYN_BUILD=full SYN_TOP=cfec_deskew``, search from the
        boundary clock and three start counts
      - 50,434
@@ -634,7 +654,10 @@ An earlier reduced-top run and the first attempt at the full-size top ran at a
 load average near 30, the second attempt at 3 rising to 40, and the full-size
 units at a load average of 10 to 18, except the store, whose last run saw a
 load average of 35 to 48. Times cover synthesis, and the timing steps take a
-few minutes more (3 to 14 for the reduced top).
+few minutes more (3 to 14 for the reduced top). The reduced top, the
+full-size top and the aligner of this version were synthesized several at a
+time beside test builds and test runs, so their times are those of a loaded
+machine.
 
 Slack is taken over register paths. The paths from the reset inputs are left
 out, because the resets are unbuffered until placement (-771.1 ps at WC from
@@ -797,26 +820,51 @@ SYN_TOP=cfec_top`` ran to its end without error:
   +1,296.7 ps. There is no path from the commit registers to the store zero
   flags.
 
-The seventh run took the RTL of this version (silent words, the core-fault
-mask and the read side's search and participation) beside two layouts and
-test builds, and ran to its end without error. Synthesis took 30 min 1 s at
-10.3 GB and gave 4,060,203 cells with the same 93 macros, and the OpenSTA runs
-took 4 min 49 s at WC and 4 min 37 s at BC, 14.5 GB at the most. The worst
-register paths are those of the sixth run, +223.4 ps at WC and +1,393.1 ps at
-BC in the budget scan. ``rst_n`` is -6,368.8 ps at WC and -1,670.6 ps at BC
-before it is buffered, and hold is +37.9 ps at WC and -11.9 ps at BC with ideal
-clocks. At WC the named paths between units are the store read selects
-+926.8 ps, the arbiter's select loop +1,622.9 ps, the arbiter to the window
-flip states +1,770.3 ps, the select to the slot flip registers +1,132.7 ps,
-the deframer payload shift +1,532.5 ps and ``enh_strobe`` to the quantizer set
-loads +1,317.3 ps. The silence compares take the combiner from 39,358 to 45,980
-cells in its unit synthesis.
+The last run took the RTL of this version (silent words, the core-fault mask,
+the read side's search and participation, and the erasure of frames missed in
+lock). It ran beside the aligner's layout, the reduced-top synthesis and
+``make gate``, and ran to its end without error. The whole target took 58 min
+0 s. Synthesis took 44 min 32 s at a peak of 10.3 GB and gave 4,061,521 cells
+with the same 93 macros, and the OpenSTA runs took 6 min 17 s at 14.3 GB (WC)
+and 7 min 10 s at 14.5 GB (BC).
 
+Every register path meets the clock. The worst is +223.4 ps at WC and
++1,393.1 ps at BC, again in the arbiter's budget scan. ``rst_n`` is
+-6,368.8 ps at WC and -1,670.6 ps at BC before it is buffered, and hold is
++37.9 ps at WC and -11.9 ps at BC with ideal clocks. The named paths are
+these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Slack WC / BC
+   * - Store read selects
+     - +926.8 / +1,720.6 ps
+   * - Arbiter select loop
+     - +1,624.4 / +2,052.3 ps
+   * - Arbiter to window flip states
+     - +1,770.3 / +2,123.2 ps
+   * - Arbiter select to the slot flip registers
+     - +1,132.2 / +1,819.6 ps
+   * - Deframer payload shift
+     - +1,532.5 / +2,013.3 ps
+   * - ``enh_strobe`` to the quantizer set loads
+     - +1,317.3 / +1,516.5 ps
+   * - Bank clock-gate enables, from ``rst_n``
+     - -5,675.0 ps at WC
+   * - Scheduler gating state, from ``rst_n``
+     - -5,091.2 ps at WC
+
+The earliest arrival at the lookup's crossbar-fed inputs is 238.7 ps at WC and
+115.6 ps at BC over their 20,480 leaf pins, later than in the reduced top.
 The named paths of the two store and arbiter unit groups match no cells in the
-top, because they name the units' own ports. Cells per unit of this run are in
-``build/syn/full_cfec_top/summary.txt``. The largest are the window slots
-(182,263 each), the store slots (105,844 each), the budget stage (259,491),
-the engine banks (75,662 each) and the select stage (104,639).
+top, because they name the units' own ports. A run writes its cells per unit
+to ``build/syn/full_cfec_top/summary.txt``. In the sixth attempt the largest
+were the window slots (182,263 each), the store slots (105,844 each), the
+budget stage (259,491), the engine banks (75,662 each) and the select stage
+(104,639). In this version the four aligners are 48,356 cells each
+(193,424).
 
 .. list-table::
    :header-rows: 1
@@ -895,9 +943,9 @@ its select stage and registers them, which adds a 32-flip OR per port and a
 5-way slot merge after the same-slot rule. At N = 32 this costs about 313 ps
 (``make synth SYN_BUILD=reduced SYN_TOP=cfec_commit_arbiter``, +1,450.2 ps at
 WC from register to register). In the whole full-size top of
-this release the select stage meets the clock with +1,622.6 ps at WC in its
-select loop and +1,227.3 ps into the per-slot flip registers, and the worst
-path of the arbiter is the budget scan (+223.4 ps at WC).
+this version the select stage meets the clock in its select loop and into the
+per-slot flip registers, and the worst path of the arbiter is the budget scan
+(Full-size top).
 
 Budget scan after layout
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1093,9 +1141,11 @@ The last named path gives an arrival time, not a slack. It is the earliest
 arrival at the lookup's crossbar-fed inputs, over every start and both edges,
 read from the arrival times of the 1,280 leaf pins behind those ports. In this
 release it is 201.5 ps at WC and 96.2 ps at BC, a rising edge from the
-lookup's ``newer_select`` through the AND-OR tree of one crossbar bank. The
-SDC takes the minimum input delay of those ports from the BC figure (Port
-budgets).
+lookup's ``newer_select`` through the AND-OR tree of one crossbar bank, and
+the reduced top of this version gives the same figures. The SDC takes the
+minimum input delay of those ports from the BC figure (Port budgets). The
+arrival in the full-size top is later (Full-size top), so that delay also
+holds at full size.
 
 The store and arbiter unit paths of ``syn/report_paths.tcl`` match no cells
 in the top, because they name the units' own ports. The worst register path of
@@ -1116,7 +1166,7 @@ Layout
 
 ``make pnr`` lays out the reduced build (N = 32, 20 engines) with the stock
 flow on ASAP7, one unit at a time, from the same config and SDC as ``make
-synth``. The reduced top is 557,556 cells (``make synth SYN_BUILD=reduced
+synth``. The reduced top is over 560,000 cells (``make synth SYN_BUILD=reduced
 SYN_TOP=cfec_top``), so it is never laid out whole. A unit that repeats is
 laid out once and stands for its copies. The window and the syndrome store
 are past 40,000 cells on their own, so the window goes as its slot, its
@@ -1150,7 +1200,7 @@ commit register. Each stage ends in its own registers, and
      - ``cfec_tracker``, whole
    * - Frame aligner
      - 4
-     - 5,332 each
+     - 5,506 each
      - ``cfec_aligner``, whole
    * - Deskew
      - 1
@@ -1205,8 +1255,10 @@ The cell counts are from ``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``,
 except those of the output stage, which is flattened into the top, the
 hold buffer and the fill, drain, lookup, decode and read blocks of the window
 and the store. They and the macro counts are from the unit's own run, ``make
-synth SYN_BUILD=reduced SYN_TOP=<unit>``. The crossbar was 17,878 cells in an
-earlier reduced-top run, when it still carried the flips.
+synth SYN_BUILD=reduced SYN_TOP=<unit>``. The aligner's count is from the
+reduced top of this version and the others from earlier runs. The crossbar
+was 17,878 cells in an earlier reduced-top run, when it still carried the
+flips.
 
 The window's hard decisions and its hold buffer sit behind ``cfec_ram_1p`` and
 ``cfec_ram_1r1w``, which are below the macro limit at N = 32 and map to flops.
@@ -1382,15 +1434,15 @@ input delay, and the lookup's crossbar inputs with 145 ps.
      - 0
      - 0
      - 9 min 9 s / 2.2 GB
-   * - ``cfec_aligner``
-     - 6,379
-     - 904 um²
+   * - ``cfec_aligner`` (frames missed in lock erased)
+     - 6,304
+     - 897 um²
      - 43%
-     - +1,277.6 / +1,510.3 ps
-     - +13.9 / +22.4 ps
+     - +1,251.9 / +1,472.3 ps
+     - +9.5 / +15.2 ps
      - 0
      - 0
-     - 16 min 35 s / 2.6 GB
+     - 11 min 16 s / 2.8 GB
    * - ``cfec_output_stage``
      - 1,851 and 2 macros
      - 746 um²
@@ -1479,14 +1531,17 @@ with the same flow call, timing step and report script, so its run time and
 memory count from global routing on. Its routing started from 6,076 faults
 and was clean after the fourth iteration.
 
-The rows marked as earlier runs come from the release candidate before
-release 1.0, whose RTL and config for those blocks are the same as this
-version's. The combiner, the registers and the deskew were laid out with
-``make pnr PNR_TOPS=<block>`` from this version's RTL, three threads each, two
-at a time beside the full-size synthesis and test builds. Every other row was
-laid out from the RTL of release 1.0, which for those blocks differs from this
-version only by a package constant that they do not use and, in the aligner,
-by the erasure of frames that missed their alignment word in lock. Those runs
+The aligner was laid out with ``make pnr PNR_TOPS=cfec_aligner`` from the RTL
+of this version on three threads (``PNR_THREADS=3``), beside the full-size
+synthesis. The other 24 blocks keep their layouts from earlier RTL, because
+the erasure of frames missed in lock changed only the aligner. The rows marked
+as earlier runs come from the release candidate before release 1.0, whose RTL
+and config for those blocks are the same as this version's. The combiner,
+the registers and the deskew were laid out with ``make pnr
+PNR_TOPS=<block>`` from this version's RTL before the erasure, three threads
+each, two at a time beside a full-size synthesis and test builds. Every other
+row was laid out from the RTL of release 1.0, which for those blocks differs
+from this version only by a package constant that they do not use. Those runs
 took one to three threads each, three to seven at a time beside a full-size
 synthesis, CI runs and test builds, at a load average of 8 to 30, so their run
 times are those of a loaded machine.

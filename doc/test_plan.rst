@@ -1144,9 +1144,10 @@ Results
 -------
 
 The figures below are from ``make coverage``, after the exclusions, over one
-``make test`` run of every N = 32 and unit test on this release before the
-aligner erased the frames whose alignment word missed in lock. Every file
-reaches 100% of its points except these:
+``make test`` run of every N = 32 and unit test on a version before release
+1.0, and ``make coverage`` has not yet run on the RTL in which the aligner
+erases the frames whose alignment word missed in lock. Every file reaches 100%
+of its points except these:
 
 .. list-table::
    :header-rows: 1
