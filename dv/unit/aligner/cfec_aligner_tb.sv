@@ -314,32 +314,7 @@ module cfec_aligner_tb;
 
     // Alternate runs restart through the datapath reset and through the core enable
     restart(index % 2 == 1, 1'b1, 1'b0);
-
-    for (int clock = 0; clock < clocks;) begin
-      @(negedge clk);
-      check_lane();
-      soft_word.valid = $urandom_range(99) < 80;
-      if (soft_word.valid) begin
-        word_t word;
-        bit erased;
-        word = clock_word(qam, clock);
-        erased = $urandom_range(29) == 0;
-        soft_word.soft_bits = word;
-        soft_word.erased = erased;
-        reference.add_word(word, erased);
-        clock++;
-      end else begin
-        soft_word.soft_bits = {CORE_BITS{SOFT_W'($urandom)}};
-        soft_word.erased = $urandom_range(1);
-      end
-    end
-    @(negedge clk);
-    check_lane();
-    soft_word.valid = 1'b0;
-    repeat (SETTLE_CYCLES) begin
-      @(negedge clk);
-      check_lane();
-    end
+    drive_stream(qam, clocks, 1'b0);
     if (reference.expected.size() != 0) begin
       fail($sformatf("run %0d: %0d data clocks never came", index, reference.expected.size()));
     end
@@ -438,11 +413,12 @@ module cfec_aligner_tb;
     end
   endfunction
 
-  task automatic drive_word(bit qam, int clock);
+  task automatic drive_word(bit qam, int clock, bit combiner_erasures = 1'b1);
     word_t word;
     bit erased;
     word = clock_word(qam, clock);
-    erased = $urandom_range(29) == 0;
+    erased = 1'b0;
+    if (combiner_erasures) erased = $urandom_range(29) == 0;
     soft_word.valid = 1'b1;
     soft_word.soft_bits = word;
     soft_word.erased = erased;
@@ -831,6 +807,36 @@ module cfec_aligner_tb;
     miss_clocks[miss_frame]++;
   endtask
 
+  // STREAM DRIVE
+  // About one clock in five is idle, with junk on the port. The missed-word runs
+  // check the frames' erasures, so the combiner erases nothing there.
+  task automatic check_stream_lane(bit missed_words);
+    if (missed_words) check_miss_lane();
+    else check_lane();
+  endtask
+
+  task automatic drive_stream(bit qam, int clocks, bit missed_words);
+    for (int clock = 0; clock < clocks;) begin
+      @(negedge clk);
+      check_stream_lane(missed_words);
+      if ($urandom_range(99) < 80) begin
+        drive_word(qam, clock, !missed_words);
+        clock++;
+      end else begin
+        soft_word.valid = 1'b0;
+        soft_word.soft_bits = {CORE_BITS{SOFT_W'($urandom)}};
+        soft_word.erased = $urandom_range(1);
+      end
+    end
+    @(negedge clk);
+    check_stream_lane(missed_words);
+    soft_word.valid = 1'b0;
+    repeat (SETTLE_CYCLES) begin
+      @(negedge clk);
+      check_stream_lane(missed_words);
+    end
+  endtask
+
   // Runs 0 and 1 are QPSK and runs 2 and 3 16QAM, with odd runs off a clock
   // boundary
   task automatic miss_run(int index);
@@ -903,30 +909,7 @@ module cfec_aligner_tb;
     // A lock lost at the restart belongs to the run before
     restart(index % 2 == 1, 1'b1, 1'b0);
     locks_lost_seen = 0;
-
-    for (int clock = 0; clock < clocks;) begin
-      @(negedge clk);
-      check_miss_lane();
-      soft_word.valid = $urandom_range(99) < 80;
-      if (soft_word.valid) begin
-        word_t word;
-        word = clock_word(qam, clock);
-        soft_word.soft_bits = word;
-        soft_word.erased = 1'b0;
-        reference.add_word(word, 1'b0);
-        clock++;
-      end else begin
-        soft_word.soft_bits = {CORE_BITS{SOFT_W'($urandom)}};
-        soft_word.erased = $urandom_range(1);
-      end
-    end
-    @(negedge clk);
-    check_miss_lane();
-    soft_word.valid = 1'b0;
-    repeat (SETTLE_CYCLES) begin
-      @(negedge clk);
-      check_miss_lane();
-    end
+    drive_stream(qam, clocks, 1'b1);
 
     if (reference.expected.size() != 0) begin
       fail($sformatf(
