@@ -561,18 +561,28 @@ A block is flagged uncorrectable when any of these holds:
 - a bank 0 column-part flip hit it while it was W0;
 - any of its fill writes carried an erasure mark;
 - it carries a start mark (it is the first block after ``rst_n`` or after a
-  discontinuity), or its successor slot does.
+  discontinuity), or its successor slot does;
+- it is in one of the six slots below the filling slot when the first write of
+  a missed frame arrives.
 
 A pair that was never decoded has no retirement check. The two blocks around
-it are flagged by the last rule. Every block that is not flagged must equal
-the transmitted block, with two limits. Beyond the code's correcting power, a
-miscorrection can leave a wrong block unflagged. When the samples of every
-enabled core freeze inside a frame whose alignment words matched, at values
-whose bits form a codeword braid (all zeros or all ones, for example), the
-blocks of that frame that are filled only from samples after the freeze can
-leave unflagged and wrong, because until the next alignment word nothing tells
-them from a legitimate stream. The frames from that alignment word on are
-erased (see Frame aligner).
+it are flagged by the start-mark rule. The six slots below the filling slot
+hold the frame before the missed frame, because a block leaves only after the
+shift that the next frame's first block completes. After a flush they hold what
+the forced shifts left there.
+
+Every block that is not flagged must equal the transmitted block, with two
+limits. Beyond the code's correcting power, a miscorrection can leave a wrong
+block unflagged. When the samples of every enabled core freeze inside a frame
+whose alignment words matched, at values whose bits form a codeword braid (all
+zeros or all ones, for example), and the freeze ends before the next alignment
+word, the blocks of that frame that are filled only from frozen samples can
+leave unflagged and wrong. Nothing in the stream tells them from legitimate
+data. A freeze that lasts over the next alignment word makes the next frame a
+missed frame, which flags the frame of the freeze whole. The limit also
+covers a freeze after which the read side resynchronizes at the next frame
+boundary instead of reading the next frame, because then no frame after the
+freeze is judged.
 
 Early end: when ``GATE_EN`` is set and the zero flags of all five active
 stores show zero at any slot from RETIRE_SLOT on, no further reads are issued
@@ -620,7 +630,7 @@ filling slot that it passes over enters the window as W5, empty and
 start-marked, and the next slot becomes the filling slot. An empty slot is
 never filled, decoded, checked or drained, and every pair that holds one is
 never decoded. The block just before an empty
-slot is flagged by the last rule of Retirement, drain and flags, because its
+slot is flagged by the start-mark rule of Retirement, drain and flags, because its
 column pair was never checked.
 
 Forced shifts come every 16 clocks, so the blocks that were in the window leave
@@ -728,9 +738,10 @@ symbol of the active modulation and D from the active core count.
 
 In lock the aligner emits the data clocks of each frame realigned to clock
 boundaries, with a frame-start mark on data clock 0 and the erasure mark of the
-combiner. A frame whose alignment word missed in lock keeps its frame-start
-mark, and all its data clocks are emitted as erased soft bits with the erasure
-mark. The aligner decodes the lane marker of every frame. A marker whose check
+combiner. Every data clock of a frame whose alignment word missed in lock also
+carries a missed mark, and its soft bits are emitted as they came. The deskew
+judges the frame on the marks of every lane that serves it (see Deskew and lane
+reorder). The aligner decodes the lane marker of every frame. A marker whose check
 field is right gives the frame count, and otherwise the count is the previous
 one plus one. Until the first right check after locking, the lane has no frame
 count and the deskew does not use it.
@@ -860,6 +871,15 @@ The deskew counts time in valid clocks. These rules fix the edges:
   ``ID_ALARM``. A lane that missed the alignment word of R and stayed locked
   is still usable for R. A frame that is read with no usable lane is lost, so
   every logical lane of it is substituted.
+- Frame R is a missed frame when it is read with at least one usable lane and
+  every lane that serves a logical lane at its data clock 0 carries the missed
+  mark there. Every data clock of a missed frame leaves with every logical lane
+  erased (soft bits zero, erasure mark), and its data clock 0 carries the
+  frame's missed mark to the interleaver, which flags the frame before it (see
+  Retirement, drain and flags). The lanes stay usable, so a missed frame is not
+  lost. A frame in which any serving lane matched its word is read as it was
+  written, also on the lanes that missed, because a single noisy word leaves the
+  data clocks of its frame where they were.
 - The lost rule resynchronizes at the decision of frame R when the last
   ``LOST_FRAMES`` frames read before R were all lost and were all read since
   the last synchronization. ``LOST_FRAMES`` at 0 acts as 1. A lane that is
@@ -1020,7 +1040,8 @@ from every core.
 A row write carries the block-start mark on its first write of a block, the
 frame-start mark on the first write of a frame, the erasure mark when any bit
 in it is erased, and the discontinuity mark on the first write of a frame after
-a resynchronization.
+a resynchronization. The first write of a missed frame also carries the missed
+mark.
 
 When the read side resynchronizes, the interleaver tells the window to flush
 (see Flush) with a strobe that carries no write. The strobe comes in the clock

@@ -184,9 +184,10 @@ on a clock boundary and off it. After the lock each run misses 1, 2 and
 ``UNLOCK_CNT`` - 1 alignment words, with a match after every group, and then
 ``UNLOCK_CNT`` words in a row, before it locks again. The combiner erases
 nothing in these runs. The testbench knows each frame at the lane by its
-marker count and checks that every data clock of a missed frame leaves erased
-and zero, that the matched frames around it leave clean and whole, and that
-the frame whose miss unlocks the lane does not leave at all.
+marker count and checks that every data clock of a missed frame leaves with
+the missed mark and its soft bits as sent, that the matched frames around it
+leave unmarked, and that the frame whose miss unlocks the lane does not leave
+at all.
 
 .. list-table::
    :header-rows: 1
@@ -202,13 +203,14 @@ the frame whose miss unlocks the lane does not leave at all.
      - ``aligner_n32``, ``aligner_n128``
      - ``c_lock_miss_tolerated``, ``c_unlock_on_misses``
    * - every data clock of a frame whose alignment word missed in lock leaves
-       erased and zero (``a_missed_frame_erased``), and a matched frame keeps
-       only the combiner's erasures (``a_matched_frame_kept``), after runs of
-       1, 2 and ``UNLOCK_CNT`` - 1 misses and at the unlocking miss, in both
+       with the missed mark and every other data clock without it
+       (``a_missed_frame_marked``), and the erasure mark comes only from the
+       combiner (``a_erasure_from_combiner``), after runs of 1, 2 and
+       ``UNLOCK_CNT`` - 1 misses and at the unlocking miss, in both
        modulations, on and off a clock boundary
      - ``aligner_n32``, ``aligner_n128``, ``aligner_apply_n32``,
        ``aligner_apply_n128``
-     - ``c_missed_frame_erased``
+     - ``c_missed_frame_marked``
    * - lane marker with a wrong check, core ID after ``ID_PERSIST`` frames
      - ``aligner_n32``, ``aligner_n128``
      - ``c_bad_marker_in_lock``, ``c_core_id_accepted``
@@ -298,6 +300,12 @@ the line stops leaves in the idle clocks.
    * - swapped cores, duplicate ID alarm, substituted lane
      - ``deskew_n32``, ``deskew_n128``
      - ``c_lane_remapped``, ``c_id_alarm``, ``c_lane_substituted``
+   * - a frame whose every serving lane missed its word leaves erased with the
+       missed mark on data clock 0 (``a_missed_frame_erased``,
+       ``a_missed_mark_on_start``), and one whose serving lanes did not all
+       miss leaves as written
+     - ``deskew_n32``, ``deskew_n128``
+     - ``c_missed_frame``, ``c_missed_lane_kept``
    * - core-ID bound from the core count of the samples, also at boundaries of
        the unsynchronized timer
      - ``deskew_n32``, ``top_qpsk_gap_apply_n32``
@@ -404,6 +412,10 @@ after a shift included, and at N = 128 a budget drop too.
    * - erased and discontinuity-marked blocks are flagged
      - ``decoder_marks_n32``
      - ``c_erased_block_flag``, ``c_discontinuity_block``
+   * - the six blocks below the first write of a missed frame are flagged
+       with a zero store and no erasure
+     - ``decoder_marks_n32``
+     - ``c_before_missed_flag``
    * - bank gating, the bank clock gate and early end
      - ``decoder_noiseless_n32``, ``decoder_errors_n32``
      - ``c_bank_gated``, ``c_bank_clock_stopped``, ``c_early_end``

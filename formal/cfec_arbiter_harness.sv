@@ -70,6 +70,7 @@ module cfec_arbiter_harness
   assign fill.frame_start = 1'b0;
   assign fill.erased = 1'b0;
   assign fill.discontinuity = 1'b0;
+  assign fill.frame_missed = 1'b0;
   assign fill.three_core = 1'b0;
   assign fill.rel_threshold = 2'd3;
 

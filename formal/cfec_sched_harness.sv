@@ -9,6 +9,7 @@ module cfec_sched_harness
     input logic fill_frame_start,
     input logic fill_erased,
     input logic fill_discontinuity,
+    input logic fill_frame_missed,
     input logic fill_flush,
 
     input logic              gate_enable,
@@ -56,6 +57,7 @@ module cfec_sched_harness
   assign fill.frame_start = fill_frame_start;
   assign fill.erased = fill_erased;
   assign fill.discontinuity = fill_discontinuity;
+  assign fill.frame_missed = fill_frame_missed;
   assign fill.three_core = three_core;
   assign fill.rel_threshold = rel_threshold;
   assign fill.flush = fill_flush && !fill_valid && write_index == '0;

@@ -792,26 +792,34 @@ static void produce_frame(cfec_chain_t *chain, const cfec_read_frame_t *read, in
   uint8_t hard[16 * CFEC_MAX_N_FRONT];
   uint8_t reliable[16 * CFEC_MAX_N_FRONT];
 
+  /* Missed frame */
+  int serving = 0;
+  int missed = 0;
+  for (int l = 0; l < cores; l++) {
+    int p = read->source[l];
+    if (p < 0) continue;
+    int k = read->record[l];
+    serving++;
+    if (k >= 0 && k < chain->aligner[p].frame_total && !chain->aligner[p].frames[k].matched) missed++;
+  }
+  int frame_missed = serving > 0 && missed == serving;
+
   /* Tributary streams */
   for (int l = 0; l < cores; l++) {
     uint8_t soft[CFEC_MAX_N_FRONT * CFEC_MAX_N_FRONT / 64];
     int erased[CFEC_MAX_N_FRONT * CFEC_MAX_N_FRONT / 64];
     int p = read->source[l];
     long unlocked = LONG_MAX;
-    int matched = 1;
     if (p >= 0) {
       int k = read->record[l];
-      if (k >= 0 && k < chain->aligner[p].frame_total) {
-        unlocked = chain->aligner[p].frames[k].unlocked;
-        matched = chain->aligner[p].frames[k].matched;
-      }
+      if (k >= 0 && k < chain->aligner[p].frame_total) unlocked = chain->aligner[p].frames[k].unlocked;
     }
     for (int d = 0; d < data_clocks; d++) {
       int have = 0;
       if (p >= 0) {
         const cfec_symbol_stream_t *stream = &chain->stream[p];
         long written = data_clock_written(chain, stream, read->lane_modulation[l], read->start[l], d);
-        have = matched && written < unlocked &&
+        have = !frame_missed && written < unlocked &&
                cfec_frame_data_clock(geometry, read->lane_modulation[l], stream, read->start[l], d,
                                      soft, erased) == 0;
       }
@@ -844,6 +852,7 @@ static void produce_frame(cfec_chain_t *chain, const cfec_read_frame_t *read, in
     write.block_start = write_index % 16 == 0;
     write.frame_start = write_index == 0;
     write.discontinuity = write_index == 0 && read->discontinuity;
+    write.frame_missed = write_index == 0 && frame_missed;
     write.user = (read->frame_count << 4) | ((cores == 3) << 3) | (write_index / 16);
     write.hard = hard;
     write.reliable = reliable;

@@ -7,6 +7,7 @@
 #define DRAIN_QUEUE 16
 #define PENDING_RING 16
 #define FLAG_RING 16
+#define FRAME_BLOCKS 6
 #define LANDED_SLOTS 64
 #define MAX_LANES (CFEC_MAX_N / CFEC_TILES)
 #define NEVER (-1000000L)
@@ -541,6 +542,12 @@ int cfec_decoder_write(cfec_decoder_model_t *model, const cfec_row_write_t *writ
   if (!slot) return model->queue_count;
 
   if (write->erased) slot->reasons |= CFEC_FLAG_ERASED;
+  if (write->block_start && write->frame_missed) {
+    for (int below = 1; below <= FRAME_BLOCKS; below++) {
+      window_slot_t *lower = slot_of(model, model->filling - below);
+      if (lower) lower->reasons |= CFEC_FLAG_BEFORE_MISSED;
+    }
+  }
   for (int i = 0; i < rows; i++) {
     int row = write->write_index * rows + i;
     uint32_t row_syndrome = 0;

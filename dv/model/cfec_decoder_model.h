@@ -37,6 +37,7 @@ typedef struct cfec_row_write {
   int frame_start;
   int erased;
   int discontinuity;
+  int frame_missed;  /* first write of a frame that every serving lane missed */
   int user;  /* carried to the drained block, taken from the block-start write */
   const uint8_t *hard;
   const uint8_t *reliable;
@@ -49,7 +50,8 @@ enum {
   CFEC_FLAG_W0_FLIP = 1 << 2,      /* bank 0 column-part flip while W0 */
   CFEC_FLAG_ERASED = 1 << 3,       /* a fill write carried the erasure mark */
   CFEC_FLAG_START = 1 << 4,        /* the block carries a start mark */
-  CFEC_FLAG_NEXT_START = 1 << 5    /* its successor carries a start mark */
+  CFEC_FLAG_NEXT_START = 1 << 5,   /* its successor carries a start mark */
+  CFEC_FLAG_BEFORE_MISSED = 1 << 6 /* below the filling slot at a missed frame's first write */
 };
 
 /* Blocks and the empty slots of a flush are numbered together since reset,

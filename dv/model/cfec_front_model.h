@@ -163,7 +163,7 @@ typedef struct cfec_aligned_frame {
   int frame_count;
   int core_id;           /* accepted ID after this frame's marker, -1 none */
   int lock_epoch;        /* increments at every lock */
-  int matched;           /* its alignment word matched, else its data clocks are erased */
+  int matched;           /* its alignment word matched, else its data clocks carry the missed mark */
 } cfec_aligned_frame_t;
 
 typedef struct cfec_aligner {

@@ -14,7 +14,7 @@ module cfec_aligner_checker
     input logic                      lane_lock_lost,
     input logic                      lane_core_id_valid,
     input logic                      lane_erased,
-    input soft_t [    CORE_BITS-1:0] lane_soft_bits,
+    input logic                      lane_missed_mark,
     input logic  [              1:0] state,
     input logic                      qam_3,
     input logic  [             15:0] frame_offset,
@@ -96,15 +96,16 @@ module cfec_aligner_checker
   assign combiner_erased = tail_erased_line[ALIGNER_DEPTH-1]
       || (offset_line[LANE_DELAY-1] != '0 && head_erased_line[ALIGNER_DEPTH-1]);
 
-  a_missed_frame_erased :
+  a_missed_frame_marked :
   assert property (@(posedge clk) disable iff (local_reset)
-      started && lane_valid && lane_missed |-> lane_erased && lane_soft_bits == '0)
-  else $error("a data clock of a frame whose alignment word missed in lock left unerased");
+      started && lane_valid |-> lane_missed_mark == lane_missed)
+  else $error("the missed mark of a data clock is %0b, its frame's word %s", lane_missed_mark,
+              lane_missed ? "missed" : "matched");
 
-  a_matched_frame_kept :
+  a_erasure_from_combiner :
   assert property (@(posedge clk) disable iff (local_reset)
-      started && lane_valid && !lane_missed && !combiner_erased |-> !lane_erased)
-  else $error("a data clock of a matched frame left erased without a combiner erasure");
+      started && lane_valid && !combiner_erased |-> !lane_erased)
+  else $error("a data clock left erased without a combiner erasure");
 
   // LANE OUTPUT
   a_valid_known :
@@ -177,7 +178,7 @@ bind cfec_aligner cfec_aligner_checker u_checker (
     .lane_lock_lost    (lane.lock_lost),
     .lane_core_id_valid(lane.core_id_valid),
     .lane_erased       (lane.erased),
-    .lane_soft_bits    (lane.soft_bits),
+    .lane_missed_mark  (lane.missed),
     .state             (state),
     .qam_3             (qam_before),
     .frame_offset      (16'(frame_offset)),

@@ -49,7 +49,7 @@ module cfec_cover_aligner
   c_settings_change_in_lock :
   cover property (@(posedge clk) rst_n && valid && settings_changed && state == LOCK);
 
-  c_missed_frame_erased :
+  c_missed_frame_marked :
   cover property (@(posedge clk) rst_n && frame_start && frame_missed);
 
   // LANE MARKER

@@ -24,6 +24,9 @@ module cfec_cover_deskew
     input logic        [ CORES-1:0]      id_alarm,
     input logic                          out_frame_start,
     input logic        [ CORES-1:0]      out_substituted,
+    input logic                          data_start,
+    input logic        [ CORES-1:0]      data_served,
+    input logic        [ CORES-1:0]      lane_missed,
     input logic                          out_three_core,
     input logic                          frame_boundary,
     input logic                          synced,
@@ -120,6 +123,19 @@ module cfec_cover_deskew
     rst_n && out_frame_start && |(out_substituted & live_lanes)
         && (out_substituted & live_lanes) != live_lanes);
 
+  // MISSED ALIGNMENT WORDS
+  logic [CORES-1:0] served_missed;
+
+  assign served_missed = data_served & lane_missed;
+
+  c_missed_frame :
+  cover property (@(posedge clk) rst_n && data_start && served_missed != '0
+      && served_missed == data_served);
+
+  c_missed_lane_kept :
+  cover property (@(posedge clk) rst_n && data_start && served_missed != '0
+      && served_missed != data_served);
+
   // ID BOUND AND RESYNCHRONIZATION REPORT
   c_bound_moves_unsynchronized :
   cover property (@(posedge clk)
@@ -161,6 +177,9 @@ bind cfec_deskew cfec_cover_deskew u_cover (
     .id_alarm       (id_alarm),
     .out_frame_start(out.valid && out.frame_start),
     .out_substituted(out.substituted),
+    .data_start     (data_valid && data_frame_start),
+    .data_served    (data_served),
+    .lane_missed    (lane_missed),
     .out_three_core (out.three_core),
     .frame_boundary (frame_boundary),
     .synced         (deskew_synced),

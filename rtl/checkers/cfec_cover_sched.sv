@@ -17,6 +17,7 @@ module cfec_cover_sched
     input logic             retire_failed,
     input logic             leaving_held,
     input logic             leaving_erased,
+    input logic             leaving_before_missed,
     input logic             leaving_w0_flip,
     input logic             first_write,
     input logic             discontinuity,
@@ -45,6 +46,12 @@ module cfec_cover_sched
 
   c_erased_block_flag :
   cover property (@(posedge clk) rst_n && retire_slot && leaving_held && leaving_erased);
+
+  // Flagged for the missed frame above it, with a zero store and no erasure
+  c_before_missed_flag :
+  cover property (@(posedge clk)
+    rst_n && retire_slot && leaving_held && leaving_before_missed && !leaving_erased
+        && !retire_failed);
 
   c_discontinuity_block :
   cover property (@(posedge clk) rst_n && first_write && discontinuity);
@@ -77,6 +84,7 @@ bind cfec_sched cfec_cover_sched u_cover (
     .retire_failed  (retire_failed),
     .leaving_held   (blocks[leaving_slot].held),
     .leaving_erased (blocks[leaving_slot].erased),
+    .leaving_before_missed(blocks[leaving_slot].before_missed),
     .leaving_w0_flip(leaving_w0_flip),
     .first_write    (fill_first),
     .discontinuity  (fill.discontinuity),

@@ -28,6 +28,9 @@ module cfec_deskew_checker
     input logic                            out_valid,
     input logic                            out_frame_start,
     input logic                            out_three_core,
+    input logic                            out_frame_missed,
+    input logic                            out_lanes_erased,   // every lane erased or substituted
+    input logic                            out_soft_zero,
     input logic                            out_resync
 );
 
@@ -166,6 +169,28 @@ module cfec_deskew_checker
       in_frame && int'(beats) < (frame_three_core ? DATA_CLOCKS_3 : DATA_CLOCKS_4))
   else $error("output data clock outside a frame");
 
+  // MISSED FRAMES
+  logic frame_missed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_missed <= 1'b0;
+    end else if (out_valid && out_frame_start) begin
+      frame_missed <= out_frame_missed;
+    end
+  end
+
+  a_missed_mark_on_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && out_valid && out_frame_missed |-> out_frame_start)
+  else $error("missed mark off data clock 0");
+
+  a_missed_frame_erased :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && out_valid && (out_frame_start ? out_frame_missed : frame_missed) |->
+      out_lanes_erased && out_soft_zero)
+  else $error("a data clock of a missed frame left with a lane unerased");
+
   // RESYNCHRONIZATION REPORT
   // The interleaver hears of each resynchronization once, after the frame
   // just read has left whole, and nothing follows but the next frame.
@@ -237,5 +262,8 @@ bind cfec_deskew cfec_deskew_checker u_checker (
     .out_valid      (out.valid),
     .out_frame_start(out.frame_start),
     .out_three_core (out.three_core),
+    .out_frame_missed(out.frame_missed),
+    .out_lanes_erased(&(out.erased | out.substituted)),
+    .out_soft_zero  (out.soft_bits == '0),
     .out_resync     (out.resync)
 );

@@ -156,6 +156,7 @@ module cfec_proof_top
   assign fill.frame_start = 1'b0;
   assign fill.erased = 1'b0;
   assign fill.discontinuity = 1'b0;
+  assign fill.frame_missed = 1'b0;
   assign fill.three_core = 1'b0;
   assign fill.rel_threshold = rel_threshold;
   assign fill.flush = 1'b0;

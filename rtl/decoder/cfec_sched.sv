@@ -27,6 +27,7 @@ module cfec_sched
     logic erased;
     logic w0_flip;  // bank 0 column-part flip while in W0
     logic row_pair_failed;  // pair with its predecessor retired nonzero
+    logic before_missed;  // below the filling slot at the first write of a missed frame
     logic frame_start;
     logic [2:0] frame_block;
     logic three_core;  // core count of the frame the block came from
@@ -196,7 +197,7 @@ module cfec_sched
       || (commit_flags.w0_flip && commit_flags.w0_slot == leaving_slot);
   assign leaving_flagged = blocks[leaving_slot].erased || blocks[leaving_slot].start
       || blocks[successor_slot].start || leaving_w0_flip || blocks[leaving_slot].row_pair_failed
-      || retire_failed;
+      || blocks[leaving_slot].before_missed || retire_failed;
 
   // BLOCK STATE
   always_ff @(posedge clk) begin
@@ -212,6 +213,7 @@ module cfec_sched
             erased: 1'b0,
             w0_flip: 1'b0,
             row_pair_failed: 1'b0,
+            before_missed: 1'b0,
             frame_start: 1'b0,
             frame_block: '0,
             three_core: 1'b0
@@ -226,6 +228,7 @@ module cfec_sched
             erased: fill.erased,
             w0_flip: 1'b0,
             row_pair_failed: 1'b0,
+            before_missed: 1'b0,
             frame_start: fill.frame_start,
             frame_block: frame_block,
             three_core: fill.three_core
@@ -245,6 +248,13 @@ module cfec_sched
       end
       if (retire_slot && retire_failed) begin
         blocks[successor_slot].row_pair_failed <= 1'b1;
+      end
+
+      // Frame below a missed frame
+      if (fill_first && fill.frame_missed) begin
+        for (int below = 1; below <= BLOCKS_PER_FRAME; below++) begin
+          blocks[slot_t'(int'(fill_block) + SLOTS - below)].before_missed <= 1'b1;
+        end
       end
     end
   end

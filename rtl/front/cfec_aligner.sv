@@ -474,6 +474,7 @@ module cfec_aligner
   logic                                  locked_b;
   logic                                  lost_b;
   logic                                  erased_b;
+  logic                                  missed_b;
   logic  [  FINE_W-1:0]                  fine_b;
   soft_t [    POLS-1:0][COARSE_BITS-1:0] coarse_b;
   soft_t [    POLS-1:0][COARSE_BITS-1:0] coarse_next;
@@ -509,12 +510,11 @@ module cfec_aligner
     end
   end
 
-  // A frame whose alignment word missed in lock is not framed data, so its
-  // data clocks leave erased
   always_ff @(posedge gated_clk) begin
-    erased_b <= previous_erased || (frame_offset != '0 && erased_3) || frame_missed;
+    erased_b <= previous_erased || (frame_offset != '0 && erased_3);
+    missed_b <= frame_missed;
     fine_b   <= shift_pairs[FINE_W-1:0];
-    coarse_b <= frame_missed ? '0 : coarse_next;
+    coarse_b <= coarse_next;
   end
 
   // FINE SHIFT AND LANE OUTPUT
@@ -596,6 +596,7 @@ module cfec_aligner
 
   always_ff @(posedge gated_clk) begin
     lane.erased    <= erased_b;
+    lane.missed    <= missed_b;
     lane.soft_bits <= fine_next;
   end
 

@@ -19,7 +19,9 @@ module cfec_deskew
 
   localparam int BUFFER_CLOCKS = 128;
   localparam int ADDRESS_W = $clog2(BUFFER_CLOCKS);
-  localparam int WORD_W = CORE_BITS * SOFT_W + 1;
+  localparam int WORD_W = CORE_BITS * SOFT_W + 2;
+  localparam int ERASED_BIT = WORD_W - 2;
+  localparam int MISSED_BIT = WORD_W - 1;
   localparam int AGE_W = 9;
   localparam int WRITTEN_W = 8;
 
@@ -255,12 +257,38 @@ module cfec_deskew
     end
   end
 
+  // MISSED FRAME
+  // Judged on data clock 0 and held for the frame, because a lane that
+  // unlocks inside the frame stops serving it.
+  logic [CORES-1:0] lane_missed;
+  logic start_missed;
+  logic frame_missed;
+  logic frame_erased;
+
+  always_comb begin
+    for (int lane = 0; lane < CORES; lane++) begin
+      lane_missed[lane] = read_data[data_source[lane]][MISSED_BIT];
+    end
+  end
+
+  assign start_missed = |data_served && (lane_missed & data_served) == data_served;
+  assign frame_erased = data_frame_start ? start_missed : frame_missed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_missed <= 1'b0;
+    end else if (data_valid && data_frame_start) begin
+      frame_missed <= start_missed;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out.valid <= 1'b0;
       out.resync <= 1'b0;
       out.frame_start <= 1'b0;
       out.discontinuity <= 1'b0;
+      out.frame_missed <= 1'b0;
       out.three_core <= 1'b0;
       out.rel_threshold <= 2'd3;
       out.erased <= '0;
@@ -271,10 +299,12 @@ module cfec_deskew
       if (data_valid) begin
         out.frame_start <= data_frame_start;
         out.discontinuity <= data_discontinuity;
+        out.frame_missed <= data_frame_start && start_missed;
         out.three_core <= data_three_core;
         out.rel_threshold <= data_rel_threshold;
         for (int lane = 0; lane < CORES; lane++) begin
-          out.erased[lane] <= data_served[lane] && read_data[data_source[lane]][WORD_W-1];
+          out.erased[lane] <= data_served[lane]
+              && (read_data[data_source[lane]][ERASED_BIT] || frame_erased);
           out.substituted[lane] <= !data_served[lane];
         end
       end
@@ -284,7 +314,8 @@ module cfec_deskew
   always_ff @(posedge clk) begin
     if (data_valid) begin
       for (int lane = 0; lane < CORES; lane++) begin
-        out.soft_bits[lane] <= data_served[lane] ? read_data[data_source[lane]][WORD_W-2:0] : '0;
+        out.soft_bits[lane] <= data_served[lane] && !frame_erased ?
+            read_data[data_source[lane]][ERASED_BIT-1:0] : '0;
       end
     end
   end

@@ -4,7 +4,7 @@ module cfec_deskew_lane
 #(
     parameter  int BUFFER_CLOCKS = 128,
     localparam int ADDRESS_W     = $clog2(BUFFER_CLOCKS),
-    localparam int WORD_W        = CORE_BITS * SOFT_W + 1,
+    localparam int WORD_W        = CORE_BITS * SOFT_W + 2,
     localparam int AGE_W         = 9,
     localparam int WRITTEN_W     = 8
 ) (
@@ -51,6 +51,7 @@ module cfec_deskew_lane
   // INPUT REGISTER
   soft_t [CORE_BITS-1:0] soft_bits;
   logic erased;
+  logic missed;
   logic valid;
   logic frame_start;
   logic [ADDRESS_W-1:0] write_address;
@@ -59,6 +60,7 @@ module cfec_deskew_lane
     if (lane.valid && enable) begin
       soft_bits <= lane.soft_bits;
       erased <= lane.erased;
+      missed <= lane.missed;
     end
   end
 
@@ -106,7 +108,7 @@ module cfec_deskew_lane
       .read_data    (read_data),
       .write_enable (valid),
       .write_address(write_address),
-      .write_data   ({erased, soft_bits})
+      .write_data   ({missed, erased, soft_bits})
   );
 
   // FRAME STARTS

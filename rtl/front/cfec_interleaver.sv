@@ -116,6 +116,7 @@ module cfec_interleaver
   logic three_core_frame;
   logic [1:0] rel_threshold_frame;
   logic discontinuity_frame;
+  logic missed_frame;
   logic in_frame;
   logic [DATA_CLOCK_W-1:0] data_clock;
   logic [DATA_CLOCK_W-1:0] data_clock_next;
@@ -127,6 +128,7 @@ module cfec_interleaver
   logic [TERMS-1:0] write_select;
   logic [WRITE_W-1:0] write_number;
   logic write_discontinuity;
+  logic write_missed;
   logic write_three_core;
   logic [1:0] write_rel_threshold;
 
@@ -152,12 +154,14 @@ module cfec_interleaver
       three_core_frame <= 1'b0;
       rel_threshold_frame <= 2'd3;
       discontinuity_frame <= 1'b0;
+      missed_frame <= 1'b0;
       data_clock <= '0;
       write_count <= '0;
       write_pending <= 1'b0;
       write_select <= '0;
       write_number <= '0;
       write_discontinuity <= 1'b0;
+      write_missed <= 1'b0;
       write_three_core <= 1'b0;
       write_rel_threshold <= 2'd3;
     end else begin
@@ -167,6 +171,7 @@ module cfec_interleaver
         three_core_frame <= in.three_core;
         rel_threshold_frame <= in.rel_threshold;
         discontinuity_frame <= in.discontinuity;
+        missed_frame <= in.frame_missed;
       end
       if (in.valid && (in.frame_start || in_frame)) begin
         data_clock <= data_clock_next;
@@ -179,6 +184,7 @@ module cfec_interleaver
       if (write_now) begin
         write_number <= in.frame_start ? '0 : write_count;
         write_discontinuity <= in.frame_start ? in.discontinuity : discontinuity_frame;
+        write_missed <= in.frame_start ? in.frame_missed : missed_frame;
         write_three_core <= three_core_next;
         write_rel_threshold <= rel_threshold_next;
         for (int term = 0; term < TERMS; term++) begin
@@ -322,6 +328,7 @@ module cfec_interleaver
       fill.frame_start <= write_number == '0;
       fill.erased <= write_erased;
       fill.discontinuity <= write_number == '0 && write_discontinuity;
+      fill.frame_missed <= write_number == '0 && write_missed;
       fill.three_core <= write_three_core;
       fill.rel_threshold <= write_rel_threshold;
     end

@@ -8,16 +8,17 @@ interface cfec_deskew_if;
   logic [CORES-1:0] substituted;  // lane replaced by erased soft bits
   logic frame_start;  // data clock 0 of a frame
   logic discontinuity;  // with frame_start, first frame after a synchronization
+  logic frame_missed;  // with frame_start, every serving lane missed the frame's alignment word
   logic three_core;  // frame layout, constant within a frame
   logic [1:0] rel_threshold;  // REL_THR of the frame, constant within a frame
   logic resync;  // pulse, the read side resynchronizes after the frame last sent
 
   modport source(
-      output valid, soft_bits, erased, substituted, frame_start, discontinuity, three_core,
-      rel_threshold, resync
+      output valid, soft_bits, erased, substituted, frame_start, discontinuity, frame_missed,
+      three_core, rel_threshold, resync
   );
   modport sink(
-      input valid, soft_bits, erased, substituted, frame_start, discontinuity, three_core,
-      rel_threshold, resync
+      input valid, soft_bits, erased, substituted, frame_start, discontinuity, frame_missed,
+      three_core, rel_threshold, resync
   );
 endinterface

@@ -9,16 +9,17 @@ interface cfec_fill_if;
   logic frame_start;  // first write of a frame
   logic erased;  // any bit of this write is erased or substituted
   logic discontinuity;  // first write of a frame after a resynchronization
+  logic frame_missed;  // first write of a missed frame
   logic three_core;  // the write belongs to a three-core frame
   logic [1:0] rel_threshold;  // REL_THR of the frame the write belongs to
   logic flush;  // no write: the read side resynchronizes after the frame just written
 
   modport source(
-      output valid, rows, write_index, block_start, frame_start, erased, discontinuity, three_core,
-      rel_threshold, flush
+      output valid, rows, write_index, block_start, frame_start, erased, discontinuity, frame_missed,
+      three_core, rel_threshold, flush
   );
   modport sink(
-      input valid, rows, write_index, block_start, frame_start, erased, discontinuity, three_core,
-      rel_threshold, flush
+      input valid, rows, write_index, block_start, frame_start, erased, discontinuity, frame_missed,
+      three_core, rel_threshold, flush
   );
 endinterface

@@ -5,6 +5,7 @@ interface cfec_lane_if;
   logic valid;  // a data clock of a locked frame
   soft_t [CORE_BITS-1:0] soft_bits;
   logic erased;
+  logic missed;  // the frame's alignment word missed in lock
   logic frame_start;  // data clock 0 of a frame
   logic [15:0] frame_count;  // valid with frame_start
   logic count_valid;  // a right lane-marker check has been seen since lock
@@ -15,11 +16,11 @@ interface cfec_lane_if;
   logic line_valid;  // valid input clock at the lane outputs, kept while the core is stopped
 
   modport source(
-      output valid, soft_bits, erased, frame_start, frame_count, locked, core_id, core_id_valid,
+      output valid, soft_bits, erased, missed, frame_start, frame_count, locked, core_id, core_id_valid,
       output lock_lost, count_valid, line_valid
   );
   modport sink(
-      input valid, soft_bits, erased, frame_start, frame_count, locked, core_id, core_id_valid,
+      input valid, soft_bits, erased, missed, frame_start, frame_count, locked, core_id, core_id_valid,
       input lock_lost, count_valid, line_valid
   );
 endinterface

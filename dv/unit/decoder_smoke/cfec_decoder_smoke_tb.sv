@@ -94,6 +94,7 @@ module cfec_decoder_smoke_tb;
     fill.frame_start <= 1'b0;
     fill.erased <= 1'b0;
     fill.discontinuity <= 1'b0;
+    fill.frame_missed <= 1'b0;
     fill.three_core <= 1'b0;
     fill.flush <= 1'b0;
   endtask

@@ -553,6 +553,7 @@ module cfec_deskew_tb;
     assign lanes[lane].valid = lanes_valid[lane] && line_valid;
     assign lanes[lane].soft_bits = lanes_soft[lane];
     assign lanes[lane].erased = lanes_erased[lane];
+    assign lanes[lane].missed = 1'b0;
     assign lanes[lane].frame_start = lanes_start[lane];
     assign lanes[lane].frame_count = lanes_count[lane];
     assign lanes[lane].locked = lanes_locked[lane];

@@ -98,6 +98,7 @@ module cfec_window_tb;
     fill.frame_start = 1'b0;
     fill.erased = 1'b0;
     fill.discontinuity = 1'b0;
+    fill.frame_missed = 1'b0;
     fill.three_core = 1'b0;
     fill.flush = 1'b0;
     control.drain_start = 1'b0;
