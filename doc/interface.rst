@@ -1278,8 +1278,12 @@ as long as no counter has saturated. A block counted in the clock of a
 before a block is counted, the block is never counted.
 
 ``RESYNCS`` and the RESYNC interrupt step in the clock after
-``DESKEW_SYNCED`` falls, and a decision that ``rst_n`` cuts before its decision
-clock is not counted.
+``DESKEW_SYNCED`` falls. A resynchronizing decision is not counted when
+``rst_n`` is low before its decision clock, in it, or in the clock after it,
+which is the clock in which ``DESKEW_SYNCED`` falls. The reset synchronizes the
+read side again by itself, and that first synchronization is not counted
+either. When ``rst_n`` first falls two or more clocks after the decision
+clock, the decision is counted.
 
 Resets
 ------
