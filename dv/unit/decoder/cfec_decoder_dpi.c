@@ -17,6 +17,9 @@
 #define MAX_INTERVALS 1024
 #define MAX_FLIP_CLOCKS 16384
 #define FLIP_LAGS 4
+#define FRAME_BLOCKS 6
+#define MAX_BELOW_MISSED 64
+#define REASONS 7
 
 /* STIMULUS CASES */
 enum {
@@ -51,7 +54,21 @@ typedef struct block_plan {
   int discontinuity;
   int skip_before;        /* transmitted blocks lost before this one */
   int flush_gap;          /* clocks of a flush gap before this block, or 0 */
+  int frame_missed;       /* missed mark on the first write */
+  int erase_all;          /* every write erased, soft bits zero */
 } block_plan_t;
+
+/* Missed frames, by the receiver block of their first write */
+enum { MISSED_NONE, MISSED_CLEAN, MISSED_ERASED };
+
+/* A block that the missed-frame rule must flag, by model number and epoch */
+typedef struct below_missed {
+  long number;
+  long epoch;
+  int drained;  /* the model drained it */
+  int lost;     /* a reset cut off its drain */
+  int checked;
+} below_missed_t;
 
 typedef struct testbench {
   int n;
@@ -104,12 +121,21 @@ typedef struct testbench {
   long late_events;      /* model retirements made nonzero by a late commit */
   long late_successor;   /* model number of the block that such a retirement flags, or -1 */
   int late_seen;
-  long reason_count[6];  /* flagged blocks by model flag reason */
+  long reason_count[REASONS];  /* flagged blocks by model flag reason */
   long epoch_completed;  /* blocks completed since the last reset */
   long drains_due;       /* drains of earlier epochs */
-  uint8_t erased_planned[MAX_PLANNED];  /* by receiver block, before any reset */
+  uint8_t erased_planned[MAX_PLANNED];  /* by model number, before any reset */
   long erased_blocks;
   long erased_checked;
+
+  /* Missed frames */
+  long filled_number[HISTORY];  /* model number of each block filled, by number */
+  long filled_epoch[HISTORY];
+  below_missed_t below_missed[MAX_BELOW_MISSED];
+  int below_missed_count;
+  long missed_frames;
+  long below_missed_checked;
+  long below_missed_alone;  /* the missed-frame rule is the only reason */
 
   /* Slot sequence of the model, with the empty slots of each flush */
   long filling_number;
@@ -159,8 +185,30 @@ static int below(int limit) { return (int)(next_random() % (uint64_t)limit); }
 /* PLAN */
 static double rate_scale(void) { return tb.n == 128 ? 1.0 : 4.0; }
 
+/* An erased missed frame is what the deskew sends. A clean one is sent
+   without errors, so that the blocks below it differ from their neighbours
+   only by the missed mark. */
+static int missed_frame(long first_block) {
+  switch (tb.test_case) {
+    case CASE_MARKS:
+      if (first_block == 12) return MISSED_CLEAN;
+      if (first_block == 42 || first_block == 48) return MISSED_ERASED;
+      break;
+    case CASE_FLUSH:
+      if (first_block == 18 || first_block == 30 || first_block == 42) return MISSED_ERASED;
+      break;
+    case CASE_RESET:
+      if (first_block == 18) return MISSED_CLEAN;
+      if (first_block == 54 || first_block == 66) return MISSED_ERASED;
+      break;
+    default:
+      break;
+  }
+  return MISSED_NONE;
+}
+
 static block_plan_t plan_block(long k) {
-  block_plan_t plan = {0.0, 0.0, PATTERN_NONE, -1, 0, 0, 0};
+  block_plan_t plan = {0.0, 0.0, PATTERN_NONE, -1, 0, 0, 0, 0, 0};
   static const double rates[5] = {0.0, 0.001, 0.004, 0.007, 0.02};
 
   switch (tb.test_case) {
@@ -251,6 +299,16 @@ static block_plan_t plan_block(long k) {
     default:
       break;
   }
+
+  /* Missed frame and the clean frame before it */
+  long frame_first = k - k % FRAME_BLOCKS;
+  int missed = missed_frame(frame_first);
+  plan.frame_missed = k == frame_first && missed != MISSED_NONE;
+  plan.erase_all = missed == MISSED_ERASED;
+  if (missed == MISSED_CLEAN || missed_frame(frame_first + FRAME_BLOCKS) != MISSED_NONE) {
+    plan.error_rate = 0.0;
+    plan.erased_write = -1;
+  }
   return plan;
 }
 
@@ -280,6 +338,7 @@ static int plan_reset(void) {
   if (tb.test_case != CASE_RESET) return 0;
   if (tb.block_index == 20 && tb.write_index == 7) return 1;
   if (tb.block_index == 41 && tb.write_index == 0) return 5;
+  if (tb.block_index == 54 && tb.write_index == 0) return 2;
   if (tb.block_index == 60 && tb.write_index == 12) return 3;
   return 0;
 }
@@ -340,8 +399,11 @@ static int completes_through_w0(int row, const int *columns) {
       }
     }
     for (int w = 0; w < CFEC_WRITES_PER_BLOCK; w++) {
-      cfec_row_write_t write = {w, w == 0, 0, 0, 0, block, hard + w * tb.write_bits,
-                                reliable + w * tb.write_bits};
+      cfec_row_write_t write = {.write_index = w,
+                                .block_start = w == 0,
+                                .user = block,
+                                .hard = hard + w * tb.write_bits,
+                                .reliable = reliable + w * tb.write_bits};
       cfec_decoder_write(replay, &write);
     }
     cfec_drained_block_t drained;
@@ -402,6 +464,7 @@ static void build_block(void) {
       set_soft(row, column, error, reliable);
     }
   }
+  if (plan->erase_all) memset(tb.soft, 0, (size_t)n * n);
   (void)block;
 
   int scale = n / 32;
@@ -473,7 +536,10 @@ static int setup(int n, int seed, int test_case) {
   tb.reliable = malloc((size_t)tb.write_bits);
   tb.latency = -1;
   tb.completed_number = -1;
-  for (int i = 0; i < HISTORY; i++) tb.shift_clock[i] = NO_CLOCK;
+  for (int i = 0; i < HISTORY; i++) {
+    tb.shift_clock[i] = NO_CLOCK;
+    tb.filled_number[i] = -1;
+  }
   return 0;
 }
 
@@ -488,11 +554,48 @@ static void release(void) {
 }
 
 /* STREAM */
+static below_missed_t *find_below_missed(long number) {
+  for (int i = 0; i < tb.below_missed_count; i++) {
+    below_missed_t *entry = &tb.below_missed[i];
+    if (entry->number == number && entry->epoch == tb.resets) return entry;
+  }
+  return NULL;
+}
+
+static void mark_drained(long last) {
+  for (int i = 0; i < tb.below_missed_count; i++) {
+    below_missed_t *entry = &tb.below_missed[i];
+    if (entry->epoch == tb.resets && entry->number <= last) entry->drained = 1;
+  }
+}
+
+/* The six slots below the filling slot hold blocks of this epoch only where
+   no flush left empty slots and no reset cleared them */
+static void expect_below_missed(void) {
+  tb.missed_frames++;
+  for (int below = 1; below <= FRAME_BLOCKS; below++) {
+    long number = tb.filling_number - below;
+    int index = (int)(number % HISTORY);
+    if (number < 0 || tb.filled_number[index] != number || tb.filled_epoch[index] != tb.resets) {
+      continue;
+    }
+    if (tb.below_missed_count == MAX_BELOW_MISSED) {
+      fail("more than %d blocks planned below missed frames", MAX_BELOW_MISSED);
+      return;
+    }
+    below_missed_t *entry = &tb.below_missed[tb.below_missed_count++];
+    memset(entry, 0, sizeof(*entry));
+    entry->number = number;
+    entry->epoch = tb.resets;
+  }
+}
+
 static void start_flush(void) {
   const cfec_activity_t *activity = cfec_decoder_activity(tb.model);
   long before = activity->forced_shifts;
   cfec_decoder_flush(tb.model);
   long shifts = activity->forced_shifts - before;
+  if (shifts > 0) mark_drained(tb.filling_number);
 
   /* The intervals of the forced shifts */
   tb.flush_last = tb.filling_number;
@@ -521,10 +624,6 @@ static void generate_write(int *gap, int *reset_clocks, int *flush) {
   if (tb.write_index == 0) {
     memcpy(tb.previous_soft, tb.soft, (size_t)tb.n * tb.n);
     tb.plan = plan_block(tb.block_index);
-    if (tb.plan.erased_write >= 0 && tb.resets == 0 && tb.block_index < MAX_PLANNED) {
-      tb.erased_planned[tb.block_index] = 1;
-      tb.erased_blocks++;
-    }
     if (tb.plan.flush_gap > 0 && tb.block_index > 0) {
       *gap = tb.plan.flush_gap;
       *flush = 1;
@@ -534,6 +633,11 @@ static void generate_write(int *gap, int *reset_clocks, int *flush) {
     transmit_block();
     build_block();
     tb.filling_number = tb.next_number++;
+    if ((tb.plan.erased_write >= 0 || tb.plan.erase_all) && tb.resets == 0 &&
+        tb.filling_number < MAX_PLANNED) {
+      tb.erased_planned[tb.filling_number] = 1;
+      tb.erased_blocks++;
+    }
   }
 
   int first_row = tb.write_index * tb.rows;
@@ -543,8 +647,9 @@ static void generate_write(int *gap, int *reset_clocks, int *flush) {
   tb.write.write_index = tb.write_index;
   tb.write.block_start = tb.write_index == 0;
   tb.write.frame_start = tb.write_index == 0 && tb.block_index % 6 == 0;
-  tb.write.erased = tb.write_index == tb.plan.erased_write;
+  tb.write.erased = tb.write_index == tb.plan.erased_write || tb.plan.erase_all;
   tb.write.discontinuity = tb.write_index == 0 && tb.plan.discontinuity;
+  tb.write.frame_missed = tb.write_index == 0 && tb.plan.frame_missed;
   tb.write.user = (int)(tb.transmitted - 1);
   tb.write.hard = tb.hard;
   tb.write.reliable = tb.reliable;
@@ -564,6 +669,11 @@ static void apply_write(void) {
   }
   long late_before = activity->late_retire_nonzero;
   long flips_before = activity->flip_writes;
+  if (tb.write.block_start) {
+    tb.filled_number[tb.filling_number % HISTORY] = tb.filling_number;
+    tb.filled_epoch[tb.filling_number % HISTORY] = tb.resets;
+    if (tb.write.frame_missed) expect_below_missed();
+  }
   cfec_decoder_write(tb.model, &tb.write);
   if (tb.write.write_index == CFEC_WRITES_PER_BLOCK - 1 && tb.resets == 0 &&
       tb.filling_number + 1 < MAX_INTERVALS) {
@@ -573,6 +683,7 @@ static void apply_write(void) {
   if (tb.write.write_index == CFEC_WRITES_PER_BLOCK - 1) {
     tb.epoch_completed++;
     tb.completed_number = tb.filling_number;
+    mark_drained(tb.completed_number - FRAME_BLOCKS);
     /* The interval just run retires pair (j-6, j-5), j the block just completed */
     if (activity->late_retire_nonzero != late_before && tb.resets == 0) {
       tb.late_events++;
@@ -658,7 +769,7 @@ static int three_core_of(int user) { return (user >> 1) & 1; }
 
 int tb_next_write(int *gap, int *reset_clocks, int *flush, svBitVecVal *soft, int *write_index,
                   int *block_start, int *frame_start, int *erased, int *discontinuity,
-                  int *three_core) {
+                  int *frame_missed, int *three_core) {
   if (tb.block_index >= tb.blocks) return 0;
 
   generate_write(gap, reset_clocks, flush);
@@ -673,6 +784,7 @@ int tb_next_write(int *gap, int *reset_clocks, int *flush, svBitVecVal *soft, in
   *frame_start = tb.write.frame_start;
   *erased = tb.write.erased;
   *discontinuity = tb.write.discontinuity;
+  *frame_missed = tb.write.frame_missed;
   *three_core = three_core_of(tb.write.user);
   return 1;
 }
@@ -699,6 +811,16 @@ void tb_reset(void) {
   /* Blocks whose drain the reset cut off are lost, at most the two in flight */
   int lost = cfec_decoder_pending(tb.model) + tb.have_expected;
   if (lost > 2) fail("%d drained blocks of the model had not left the design at reset", lost);
+
+  /* Blocks below a missed frame whose drain the reset cut off */
+  below_missed_t *cut = tb.have_expected ? find_below_missed(tb.expected.number) : NULL;
+  if (cut) cut->lost = 1;
+  cfec_drained_block_t waiting;
+  while (cfec_decoder_pop(tb.model, &waiting)) {
+    cut = find_below_missed(waiting.number);
+    if (cut) cut->lost = 1;
+  }
+
   if (tb.epoch_completed > 6) tb.drains_due += tb.epoch_completed - 6 - lost;
   if (tb.have_expected) tb.compared_blocks--;
   tb.epoch_completed = 0;
@@ -729,7 +851,7 @@ void tb_block(int flagged, int frame_start, int three_core) {
   tb.have_expected = 1;
   tb.next_group = 0;
   tb.compared_blocks++;
-  for (int i = 0; i < 6; i++) tb.reason_count[i] += (tb.expected.reasons >> i) & 1;
+  for (int i = 0; i < REASONS; i++) tb.reason_count[i] += (tb.expected.reasons >> i) & 1;
   /* The single error and the three-error row must be corrected */
   if (tb.test_case == CASE_REVIEW && tb.expected.flagged &&
       ((tb.expected.number >= 9 && tb.expected.number <= 11) ||
@@ -767,6 +889,23 @@ void tb_block(int flagged, int frame_start, int three_core) {
       fail("block %ld carried an erased write and the model has no erasure reason",
            tb.expected.number);
     }
+  }
+  /* A block below the first write of a missed frame is flagged */
+  below_missed_t *below = find_below_missed(tb.expected.number);
+  if (below) {
+    below->checked = 1;
+    tb.below_missed_checked++;
+    tb.below_missed_alone += tb.expected.reasons == CFEC_FLAG_BEFORE_MISSED;
+    printf("block %ld below a missed frame: flagged %d, model reasons 0x%x\n",
+           tb.expected.number, flagged, tb.expected.reasons);
+    if (!flagged) fail("block %ld below a missed frame is not flagged", tb.expected.number);
+    if (!(tb.expected.reasons & CFEC_FLAG_BEFORE_MISSED)) {
+      fail("block %ld below a missed frame has no missed-frame reason in the model",
+           tb.expected.number);
+    }
+  } else if (tb.expected.reasons & CFEC_FLAG_BEFORE_MISSED) {
+    fail("block %ld has the missed-frame reason in the model and is below no planned missed "
+         "frame", tb.expected.number);
   }
   if (flagged != tb.expected.flagged) {
     fail("block %ld flagged %d, expected %d", tb.expected.number, flagged,
@@ -961,6 +1100,19 @@ int tb_finish(int drain_starts, int64_t engine_decodes, int64_t flip_writes) {
            tb.erased_checked);
     }
   }
+  if (tb.missed_frames > 0) {
+    for (int i = 0; i < tb.below_missed_count; i++) {
+      const below_missed_t *entry = &tb.below_missed[i];
+      if (entry->drained && !entry->lost && !entry->checked) {
+        fail("block %ld below a missed frame was drained by the model and never left",
+             entry->number);
+      }
+    }
+    if (tb.below_missed_alone == 0) {
+      fail("no block left flagged by the missed-frame rule alone (%ld below missed frames)",
+           tb.below_missed_checked);
+    }
+  }
   long due = tb.drains_due + (tb.epoch_completed > 6 ? tb.epoch_completed - 6 : 0);
   if (tb.compared_blocks != due) {
     fail("%ld blocks left the design, %ld expected", tb.compared_blocks, due);
@@ -972,9 +1124,14 @@ int tb_finish(int drain_starts, int64_t engine_decodes, int64_t flip_writes) {
   printf("blocks compared %ld, flagged %ld, unflagged checked against the payload %ld\n",
          tb.compared_blocks, tb.rtl_flagged, tb.unflagged_checked);
   printf("flag reasons: row pair %ld, column pair %ld, W0 flip %ld, erased %ld, start %ld, "
-         "next start %ld\n",
+         "next start %ld, before missed %ld\n",
          tb.reason_count[0], tb.reason_count[1], tb.reason_count[2], tb.reason_count[3],
-         tb.reason_count[4], tb.reason_count[5]);
+         tb.reason_count[4], tb.reason_count[5], tb.reason_count[6]);
+  if (tb.missed_frames > 0) {
+    printf("missed frames %ld, blocks below them %d, left %ld, flagged by that rule alone %ld\n",
+           tb.missed_frames, tb.below_missed_count, tb.below_missed_checked,
+           tb.below_missed_alone);
+  }
   printf("model: nonzero decodes %ld, commits %ld, flips %ld, stale %ld (late %ld), budget %ld, "
          "same-slot %ld, retired nonzero %ld (late %ld), forced shifts %ld\n",
          activity->nonzero, activity->commits, activity->flip_writes, activity->stale_drops,

@@ -25,6 +25,7 @@ module cfec_decoder_tb;
     output int                 frame_start,
     output int                 erased,
     output int                 discontinuity,
+    output int                 frame_missed,
     output int                 three_core
   );
   import "DPI-C" function void tb_write_applied();
@@ -171,6 +172,7 @@ module cfec_decoder_tb;
   int frame_start;
   int erased;
   int discontinuity;
+  int frame_missed;
   int three_core;
   int errors;
 
@@ -204,6 +206,7 @@ module cfec_decoder_tb;
         frame_start,
         erased,
         discontinuity,
+        frame_missed,
         three_core
     ) != 0) begin
       // Idle clocks, the first one carrying a flush
@@ -231,6 +234,7 @@ module cfec_decoder_tb;
       fill.frame_start <= frame_start != 0;
       fill.erased <= erased != 0;
       fill.discontinuity <= discontinuity != 0;
+      fill.frame_missed <= frame_missed != 0;
       fill.three_core <= three_core != 0;
       tb_write_applied();
     end
