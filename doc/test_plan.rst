@@ -351,14 +351,43 @@ drained row and block flag with it. Its cases are these:
 - ``noiseless`` sends back-to-back blocks and expects no flag after the first;
 - ``errors`` steps the error rate from 0 to 2%, ``gaps`` adds random gaps
   between writes, and ``nogate`` runs with ``GATE_EN`` clear;
-- ``marks`` adds erased writes, a discontinuity and reliable errors;
+- ``marks`` adds erased writes, a discontinuity, reliable errors and three
+  missed frames;
+- ``erasure`` sends clean blocks with one erased write each, at the first,
+  last and inner writes;
+- ``idle`` puts idle clocks before writes 0, 1 and 15 of every block;
+- ``late`` searches seeds for a stream in which a late crossing commit makes
+  the retiring pair nonzero;
+- ``flush`` resynchronizes twice after whole frames, with gaps of more than
+  seven intervals;
 - ``review`` replays the sequences of the design review (a late crossing
   update, a row with three errors freed by single-error columns, four errors
   in W1's row that bank 0 would complete through W0, and the diagonal tile);
 - ``stall`` sends stall patterns of three and four errors that cannot be
   broken;
-- ``reset`` pulses ``rst_n`` in mid-block three times;
+- ``reset`` pulses ``rst_n`` in mid-block three times and once before the
+  first write of a frame;
 - ``long`` runs long random blocks near the threshold.
+
+A missed frame is driven with the missed mark on its first write. Most are
+erased as the deskew sends them (every write with the erasure mark and zero
+soft bits), and one in ``marks`` and one in ``reset`` keep clean data. The
+frame before each missed frame is sent without errors, so the missed-frame
+rule is the only reason to flag most of its blocks. The placements are these:
+
+- in ``marks``, a clean missed frame, and two erased ones in a row, so the
+  second also flags the first;
+- in ``flush``, a missed frame before the first gap, one after the frame that
+  follows it, and one that starts right after the second gap, where the slots
+  below hold only the forced shifts;
+- in ``reset``, a missed frame two blocks before a reset, one that is the
+  first write after a reset, and one that starts five blocks after a reset,
+  where the sixth slot below is still cleared.
+
+The testbench works out from its own stream which blocks sit in the six slots
+below each missed frame. Every such block that leaves must be flagged with
+the model's missed-frame reason, and no other block may carry that reason.
+The run fails unless at least one block leaves flagged for this reason alone.
 
 The smoke test feeds blocks from an independent C braid encoder. The engine
 tests take every syndrome of the reduced code, and random ones of the full
@@ -413,8 +442,9 @@ after a shift included, and at N = 128 a budget drop too.
      - ``decoder_marks_n32``
      - ``c_erased_block_flag``, ``c_discontinuity_block``
    * - the six blocks below the first write of a missed frame are flagged
-       with a zero store and no erasure
-     - ``decoder_marks_n32``
+       with a zero store and no erasure, also next to a flush and a reset
+     - ``decoder_marks_n32``, ``decoder_flush_n32``, ``decoder_reset_n32``,
+       ``decoder_reset_n128``
      - ``c_before_missed_flag``
    * - bank gating, the bank clock gate and early end
      - ``decoder_noiseless_n32``, ``decoder_errors_n32``
