@@ -58,7 +58,7 @@ typedef struct block_plan {
   int erase_all;          /* every write erased, soft bits zero */
 } block_plan_t;
 
-/* Missed frames, by the receiver block of their first write */
+/* Kinds of missed frame */
 enum { MISSED_NONE, MISSED_CLEAN, MISSED_ERASED };
 
 /* A block that the missed-frame rule must flag, by model number and epoch */
@@ -185,9 +185,8 @@ static int below(int limit) { return (int)(next_random() % (uint64_t)limit); }
 /* PLAN */
 static double rate_scale(void) { return tb.n == 128 ? 1.0 : 4.0; }
 
-/* An erased missed frame is what the deskew sends. A clean one is sent
-   without errors, so that the blocks below it differ from their neighbours
-   only by the missed mark. */
+/* An erased missed frame is what the deskew sends. A clean one carries no
+   errors, and the frame before it is then flagged for the missed mark alone. */
 static int missed_frame(long first_block) {
   switch (tb.test_case) {
     case CASE_MARKS:
