@@ -170,7 +170,11 @@ static void run_point(sweep_point_t *point) {
           point->coded_bits++;
         }
       }
-      cfec_row_write_t write = {w, w == 0, w == 0 && b % 6 == 0, 0, 0, 0, hard, reliable};
+      cfec_row_write_t write = {.write_index = w,
+                                .block_start = w == 0,
+                                .frame_start = w == 0 && b % 6 == 0,
+                                .hard = hard,
+                                .reliable = reliable};
       cfec_decoder_write(model, &write);
 
       cfec_drained_block_t drained;

@@ -15,6 +15,7 @@ module cfec_interleaver_checker
     input logic       fill_block_start,
     input logic       fill_frame_start,
     input logic       fill_three_core,
+    input logic       fill_frame_missed,
     input logic       fill_flush
 );
 
@@ -74,6 +75,11 @@ module cfec_interleaver_checker
       writes == 8'(WRITES_PER_FRAME))
   else $error("frame of %0d writes", writes);
 
+  a_missed_mark_on_first_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && fill_valid && fill_frame_missed |-> fill_frame_start)
+  else $error("missed mark on write %0d of a frame", writes);
+
   a_frame_core_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       started && fill_valid && !fill_frame_start && in_output_frame |->
@@ -126,5 +132,6 @@ bind cfec_interleaver cfec_interleaver_checker u_checker (
     .fill_block_start(fill.block_start),
     .fill_frame_start(fill.frame_start),
     .fill_three_core (fill.three_core),
+    .fill_frame_missed(fill.frame_missed),
     .fill_flush      (fill.flush)
 );
