@@ -167,6 +167,8 @@ Frame aligner
 Framed random traffic goes through one aligner with alignment words below, at
 and above ``AW_TOL`` errors, corrupted lane markers and slips of a few
 symbols. Alternate runs restart through ``rst_n`` and through the core enable.
+The reference gives every data clock its soft bits, its erasure mark and its
+missed mark, so a word beyond ``AW_TOL`` in lock is checked in every run.
 
 With ``+apply`` the testbench changes the modulation, the core count or both
 in mid-frame, with up to three idle clocks on each side of the boundary. The
@@ -185,9 +187,9 @@ on a clock boundary and off it. After the lock each run misses 1, 2 and
 ``UNLOCK_CNT`` words in a row, before it locks again. The combiner erases
 nothing in these runs. The testbench knows each frame at the lane by its
 marker count and checks that every data clock of a missed frame leaves with
-the missed mark and its soft bits as sent, that the matched frames around it
-leave unmarked, and that the frame whose miss unlocks the lane does not leave
-at all.
+the missed mark, unerased and with its soft bits as sent, that the matched
+frames around it leave unmarked, and that the frame whose miss unlocks the
+lane does not leave at all.
 
 .. list-table::
    :header-rows: 1
@@ -268,6 +270,27 @@ frame is counted in valid clocks up to its first read and in clocks after it,
 because the output registers run on every clock and a frame read just before
 the line stops leaves in the idle clocks.
 
+Each lane marks the frames whose alignment word its aligner missed. In the
+named scenarios above a fixed pattern over the frame number gives frames that
+every lane missed, frames in which some lanes missed and clean frames. The
+model judges a frame on the lanes that serve it at data clock 0. When all of
+them missed, it expects on every data clock each serving lane erased with zero
+soft bits and the others substituted, and otherwise the frame as written.
+``frame_missed`` must be set on data clock 0 of exactly those frames. Outside
+a data clock the lanes drive junk on the mark. Six directed scenarios follow,
+and each must read a given number of missed frames and of frames with a missed
+lane kept:
+
+- every serving lane misses in four frames of a four-core run, two of them in
+  a row;
+- three cores in 16QAM, with the disabled lane carrying the opposite mark;
+- some serving lanes miss and the others match, with swapped cores;
+- the only lane that matched has no accepted ID;
+- the only lane that matched is beyond the skew limit and substituted;
+- a lane unlocks at data clock 40 of a missed frame, which must stay erased
+  to its end, and the only matched lane of a later frame unlocks inside it,
+  which must leave that frame as written.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 25 35
@@ -302,8 +325,11 @@ the line stops leaves in the idle clocks.
      - ``c_lane_remapped``, ``c_id_alarm``, ``c_lane_substituted``
    * - a frame whose every serving lane missed its word leaves erased with the
        missed mark on data clock 0 (``a_missed_frame_erased``,
-       ``a_missed_mark_on_start``), and one whose serving lanes did not all
-       miss leaves as written
+       ``a_missed_mark_on_start``), with four and three cores, when the only
+       matched lane is unmapped or beyond the skew limit, and to its end when
+       a lane unlocks inside it. A frame whose serving lanes did not all miss
+       leaves as written, also when its only matched lane unlocks inside it.
+       A lost frame carries no missed mark.
      - ``deskew_n32``, ``deskew_n128``
      - ``c_missed_frame``, ``c_missed_lane_kept``
    * - core-ID bound from the core count of the samples, also at boundaries of
@@ -328,6 +354,12 @@ The interleaver testbench rebuilds each frame's map from the per-tributary bit
 streams. It runs four cores, three cores, both mixed with gaps, and a reset in
 mid-frame followed by a frame tail that must be ignored.
 
+About one frame in four is driven as a missed frame, with the mark on data
+clock 0 and junk on the other clocks. Around each resynchronization the frame
+before the report and the discontinuity-marked frame after it are missed in
+turn, alone and together. ``frame_missed`` must be set on the first write of
+exactly those frames, with four and three cores.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 25 35
@@ -341,6 +373,10 @@ mid-frame followed by a frame tail that must be ignored.
    * - erasure and discontinuity marks on row writes
      - ``interleaver_n32``, ``interleaver_n128``
      - ``c_erased_write``, ``c_discontinuity_write``
+   * - missed mark on the first write of a missed frame only, with four and
+       three cores and around a resynchronization
+     - ``interleaver_n32``, ``interleaver_n128``
+     -
 
 Decoder
 -------

@@ -11,6 +11,7 @@ package cfec_aligner_reference_pkg;
   typedef struct {
     word_t bits;
     bit erased;
+    bit missed;  // the frame's alignment word missed in lock
     bit frame_start;
     int frame_count;
     bit count_valid;
@@ -161,12 +162,7 @@ package cfec_aligner_reference_pkg;
       end
       record.erased = erased[frame_clock+OH_CLOCKS+data_clock]
           || (offset != 0 && erased[frame_clock+OH_CLOCKS+data_clock+1]);
-
-      // A frame whose alignment word missed in lock is not framed data
-      if (!frame_matched) begin
-        record.bits   = '0;
-        record.erased = 1'b1;
-      end
+      record.missed = !frame_matched;
       record.frame_start = data_clock == 0;
       if (data_clock == 0) begin
         logic [63:0] marker;

@@ -233,8 +233,14 @@ module cfec_aligner_tb;
       lane_record_t record;
       record = reference.expected.pop_front();
       words_checked++;
-      if (lane.soft_bits != record.bits || lane.erased != record.erased) begin
-        fail($sformatf("data clock differs (erased %0b, expected %0b)", lane.erased, record.erased
+      if (lane.soft_bits != record.bits || lane.erased != record.erased
+          || lane.missed != record.missed) begin
+        fail($sformatf(
+             "data clock differs (erased %0b missed %0b, expected %0b and %0b)",
+             lane.erased,
+             lane.missed,
+             record.erased,
+             record.missed
              ));
       end
       if (lane.frame_start != record.frame_start) begin
@@ -747,12 +753,14 @@ module cfec_aligner_tb;
   // After the lock come runs of 1, 2 and UNLOCK_CNT - 1 missed alignment
   // words, each closed by a match, and then a run of UNLOCK_CNT that unlocks
   // the lane before it relocks. The combiner erases nothing, so every data
-  // clock of a frame that missed in lock must leave erased and zero, every
-  // other frame in lock clean, and the frame whose miss unlocks not at all.
+  // clock of a frame that missed in lock must leave marked missed and
+  // unerased, with the soft bits that check_lane holds against the stream,
+  // every other frame in lock unmarked, and the frame whose miss unlocks not
+  // at all.
   typedef enum {
     FRAME_SKIPPED,
     FRAME_CLEAN,
-    FRAME_ERASED
+    FRAME_MISSED
   } frame_outcome_e;
 
   frame_outcome_e miss_outcomes[$];
@@ -789,17 +797,18 @@ module cfec_aligner_tb;
       end
     end
     if (miss_frame < 0) return;
-    if (miss_outcomes[miss_frame] == FRAME_ERASED) begin
-      if (!lane.erased || lane.soft_bits != '0) begin
-        fail($sformatf(
-             "missed-word run: data clock %0d of missed frame %0d is not erased to zero",
-             miss_clocks[miss_frame],
-             miss_frame
-             ));
-      end
-    end else if (lane.erased) begin
+    if (lane.missed != (miss_outcomes[miss_frame] == FRAME_MISSED)) begin
       fail($sformatf(
-           "missed-word run: data clock %0d of matched frame %0d is erased",
+           "missed-word run: data clock %0d of %s frame %0d has missed mark %0b",
+           miss_clocks[miss_frame],
+           miss_outcomes[miss_frame] == FRAME_MISSED ? "missed" : "matched",
+           miss_frame,
+           lane.missed
+           ));
+    end
+    if (lane.erased) begin
+      fail($sformatf(
+           "missed-word run: data clock %0d of frame %0d is erased",
            miss_clocks[miss_frame],
            miss_frame
            ));
@@ -809,7 +818,7 @@ module cfec_aligner_tb;
 
   // STREAM DRIVE
   // About one clock in five is idle, with junk on the port. The missed-word runs
-  // check the frames' erasures, so the combiner erases nothing there.
+  // check that no frame leaves erased, so the combiner erases nothing there.
   task automatic check_stream_lane(bit missed_words);
     if (missed_words) check_miss_lane();
     else check_lane();
@@ -847,7 +856,7 @@ module cfec_aligner_tb;
     int lock_frames;
     int id;
     int clocks;
-    int erased_frames;
+    int missed_frames;
     qam = index >= 2;
     three_core = $urandom_range(1);
     span = symbols_per_clock(qam);
@@ -875,10 +884,10 @@ module cfec_aligner_tb;
     foreach (MISS_LENGTHS[group]) begin
       int misses;
       misses = MISS_LENGTHS[group] > 0 ? MISS_LENGTHS[group] : reference.unlock_count - 1;
-      repeat (misses) add_outcome(FRAME_ERASED, 1'b1);
+      repeat (misses) add_outcome(FRAME_MISSED, 1'b1);
       add_outcome(FRAME_CLEAN, 1'b0);
     end
-    repeat (reference.unlock_count - 1) add_outcome(FRAME_ERASED, 1'b1);
+    repeat (reference.unlock_count - 1) add_outcome(FRAME_MISSED, 1'b1);
     add_outcome(FRAME_SKIPPED, 1'b1);
     add_lock_frames(lock_frames);
     repeat (2) add_outcome(FRAME_CLEAN, 1'b0);
@@ -890,12 +899,12 @@ module cfec_aligner_tb;
     word_starts.delete();
     repeat (span * $urandom_range(1, 8) + offset) stream.push_back(random_symbol());
     miss_clocks.delete();
-    erased_frames = 0;
+    missed_frames = 0;
     foreach (miss_outcomes[frame]) begin
       int word_errors;
       word_errors = miss_words[frame] ? reference.tolerance + $urandom_range(1, 6) :
           $urandom_range(reference.tolerance);
-      if (miss_outcomes[frame] == FRAME_ERASED) erased_frames++;
+      if (miss_outcomes[frame] == FRAME_MISSED) missed_frames++;
       word_starts.push_back(stream.size());
       add_frame(qam, three_core, reference.tolerance, id, (miss_first_count + frame) % 65536, 0,
                 1'b0, word_errors);
@@ -937,9 +946,9 @@ module cfec_aligner_tb;
       end
     end
     $display(
-        "missed-word run %0d: %s, %0d cores, offset %0d, tolerance %0d, lock %0d, unlock %0d, %0d frames, %0d erased",
+        "missed-word run %0d: %s, %0d cores, offset %0d, tolerance %0d, lock %0d, unlock %0d, %0d frames, %0d missed",
         index, qam ? "16QAM" : "QPSK", three_core ? 3 : 4, offset, reference.tolerance,
-        reference.lock_count, reference.unlock_count, miss_outcomes.size(), erased_frames);
+        reference.lock_count, reference.unlock_count, miss_outcomes.size(), missed_frames);
   endtask
 
   initial begin

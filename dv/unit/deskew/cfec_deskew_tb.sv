@@ -77,6 +77,29 @@ module cfec_deskew_tb;
     return ((core * 7 + frame * 13 + data_clock * 5) % 23) == 0;
   endfunction
 
+  // MISSED ALIGNMENT WORDS
+  // A physical lane marks every data clock of a frame whose alignment word its
+  // aligner missed. The mixed pattern has frames that every lane missed,
+  // frames that some lanes missed and clean ones, and a scenario can force the
+  // mark of one lane and frame.
+  bit missed_mixed;
+  bit missed_forced[int];  // by frame * CORES + lane
+
+  function automatic bit missed_word(input int lane, input int frame);
+    int kind;
+    if (missed_forced.exists(frame * CORES + lane)) return missed_forced[frame*CORES+lane];
+    if (!missed_mixed) return 1'b0;
+    kind = ((frame * 7) % 11 + 11) % 11;
+    if (kind == 3) return 1'b1;
+    if (kind == 6) return lane % 2 == 0;
+    if (kind == 9) return lane != ((frame % CORES + CORES) % CORES);
+    return 1'b0;
+  endfunction
+
+  task automatic force_missed(input int frame, input logic [CORES-1:0] lanes_missing);
+    for (int lane = 0; lane < CORES; lane++) missed_forced[frame*CORES+lane] = lanes_missing[lane];
+  endtask
+
   // SCENARIO
   int frame_clocks;
   int data_clocks;
@@ -113,6 +136,7 @@ module cfec_deskew_tb;
     int write_time;
     int written;
     bit open;
+    bit missed;  // mark written with data clock 0
   endclass
 
   // Frame counts of every start a lane wrote since it locked
@@ -137,6 +161,7 @@ module cfec_deskew_tb;
   typedef struct {
     bit frame_start;
     bit discontinuity;
+    bit frame_missed;
     bit three_core;
     bit [1:0] rel_threshold;
     logic [CORES-1:0] erased;
@@ -490,6 +515,8 @@ module cfec_deskew_tb;
       lanes_start[lane] = emit && position == 0;
       lanes_count[lane] = 16'(announced_count(lane, frame));
       lanes_erased[lane] = emit && erased_clock(source_core[lane], frame, position);
+      // Outside a data clock the mark is junk
+      lanes_missed[lane] = emit ? missed_word(lane, frame) : 1'((valid_clock + lane) % 3 == 0);
       for (int bit_index = 0; bit_index < CORE_BITS; bit_index++) begin
         lanes_soft[lane][bit_index] = emit ?
             soft_bit(source_core[lane], frame, position, bit_index) : 'x;
@@ -519,6 +546,7 @@ module cfec_deskew_tb;
         run.write_time = valid_clock;
         run.written = 1;
         run.open = 1'b1;
+        run.missed = lanes_missed[lane];
         if (newest[lane] != null) newest[lane].open = 1'b0;
         previous[lane] = newest[lane];
         newest[lane] = run;
@@ -542,6 +570,7 @@ module cfec_deskew_tb;
   logic [CORES-1:0] lanes_start;
   logic [CORES-1:0][15:0] lanes_count;
   logic [CORES-1:0] lanes_erased;
+  logic [CORES-1:0] lanes_missed;
   soft_t [CORES-1:0][CORE_BITS-1:0] lanes_soft;
   logic [CORES-1:0] lanes_locked;
   logic [CORES-1:0] lanes_count_valid;
@@ -553,7 +582,7 @@ module cfec_deskew_tb;
     assign lanes[lane].valid = lanes_valid[lane] && line_valid;
     assign lanes[lane].soft_bits = lanes_soft[lane];
     assign lanes[lane].erased = lanes_erased[lane];
-    assign lanes[lane].missed = 1'b0;
+    assign lanes[lane].missed = lanes_missed[lane];
     assign lanes[lane].frame_start = lanes_start[lane];
     assign lanes[lane].frame_count = lanes_count[lane];
     assign lanes[lane].locked = lanes_locked[lane];
@@ -596,6 +625,7 @@ module cfec_deskew_tb;
         beat_t beat;
         beat.frame_start = deskewed.frame_start;
         beat.discontinuity = deskewed.discontinuity;
+        beat.frame_missed = deskewed.frame_missed;
         beat.three_core = deskewed.three_core;
         beat.rel_threshold = deskewed.rel_threshold;
         beat.erased = deskewed.erased;
@@ -611,13 +641,52 @@ module cfec_deskew_tb;
   int latency;
   int frames_checked;
   int beats_checked;
+  int missed_frames;  // of the scenario, every serving lane missed
+  int kept_frames;  // of the scenario, some serving lanes missed and some matched
+  int missed_total;
+  int kept_total;
+  int missed_cut;  // of the scenario, missed frames that a serving lane left early
+
+  // Judged on data clock 0, where every lane of the frame serves
+  function automatic int missed_lanes(input read_frame_t frame, output int serving);
+    int missing;
+    missing = 0;
+    serving = 0;
+    for (int logical = 0; logical < CORES; logical++) begin
+      if (frame.run[logical] != null) begin
+        serving++;
+        if (frame.run[logical].missed) missing++;
+      end
+    end
+    return missing;
+  endfunction
 
   task automatic compare_all(input bit fixed_timing);
     int frame_number;
     frame_number = 0;
+    missed_frames = 0;
+    kept_frames = 0;
+    missed_cut = 0;
     foreach (expected_frames[index]) begin
       read_frame_t frame;
-      frame = expected_frames[index];
+      int serving;
+      int missing;
+      bit frame_missed;
+      frame   = expected_frames[index];
+      missing = missed_lanes(frame, serving);
+      if ($test$plusargs("trace")) begin
+        $display("read %0d: %0d of %0d serving lanes missed", frame.read_time, missing, serving);
+      end
+      frame_missed = serving > 0 && missing == serving;
+      if (frame_missed) missed_frames++;
+      else if (missing > 0) kept_frames++;
+      for (int logical = 0; logical < CORES; logical++) begin
+        if (frame_missed && frame.run[logical] != null && frame.run[logical].written < data_clocks
+            && index != expected_frames.size() - 1) begin
+          missed_cut++;
+          break;
+        end
+      end
       for (int data_clock = 0; data_clock < data_clocks; data_clock++) begin
         beat_t beat;
         if (observed.size() == 0) begin
@@ -635,14 +704,16 @@ module cfec_deskew_tb;
         beats_checked++;
         if (beat.frame_start != (data_clock == 0)
             || beat.discontinuity != (data_clock == 0 && frame.discontinuity)
+            || beat.frame_missed != (data_clock == 0 && frame_missed)
             || beat.three_core != frame.three_core
             || beat.rel_threshold != frame.rel_threshold) begin
           fail($sformatf(
-               "frame %0d data clock %0d: start %0b disc %0b three %0b threshold %0d",
+               "frame %0d data clock %0d: start %0b disc %0b missed %0b three %0b threshold %0d",
                frame_number,
                data_clock,
                beat.frame_start,
                beat.discontinuity,
+               beat.frame_missed,
                beat.three_core,
                beat.rel_threshold
                ));
@@ -674,7 +745,9 @@ module cfec_deskew_tb;
           served = run != null && data_clock < run.written;
           want = '0;
           want_erased = 1'b0;
-          if (served) begin
+          if (served && frame_missed) begin
+            want_erased = 1'b1;
+          end else if (served) begin
             for (int bit_index = 0; bit_index < CORE_BITS; bit_index++) begin
               want[bit_index] = soft_bit(run.core, run.frame, data_clock, bit_index);
             end
@@ -699,6 +772,8 @@ module cfec_deskew_tb;
       frame_number++;
       frames_checked++;
     end
+    missed_total += missed_frames;
+    kept_total += kept_frames;
     if (observed.size() != 0)
       fail($sformatf("%0d output clocks beyond the model", observed.size()));
     if (dut_resyncs != model_resyncs || dut_reports != model_resyncs) begin
@@ -778,6 +853,8 @@ module cfec_deskew_tb;
       id_before[lane] = 0;
       stop_until[lane] = -1;
     end
+    missed_mixed = 1'b1;
+    missed_forced.delete();
     enable_before = enable;
     lock_event_time.delete();
     lock_event_lane.delete();
@@ -845,13 +922,27 @@ module cfec_deskew_tb;
     repeat (12) @(negedge clk);
   endtask
 
-  task automatic finish_scenario(input string name, input bit fixed_timing);
+  // A directed scenario names the least number of missed frames and of frames
+  // with a missed lane kept that its reference must read
+  task automatic finish_scenario(input string name, input bit fixed_timing,
+                                 input int least_missed = 0, input int least_kept = 0);
     int errors_before;
     errors_before = errors;
     compare_all(fixed_timing);
-    $display("%s %s: %0d frames, %0d resyncs, %0d overflows",
-             errors == errors_before ? "ok  " : "FAIL", name, expected_frames.size(),
-             model_resyncs, model_overflows);
+    if (missed_frames < least_missed || kept_frames < least_kept) begin
+      fail($sformatf(
+           "%s: %0d missed frames and %0d with a missed lane kept, expected at least %0d and %0d",
+           name,
+           missed_frames,
+           kept_frames,
+           least_missed,
+           least_kept
+           ));
+    end
+    $display(
+        "%s %s: %0d frames, %0d resyncs, %0d overflows, %0d missed, %0d with a missed lane kept",
+        errors == errors_before ? "ok  " : "FAIL", name, expected_frames.size(), model_resyncs,
+        model_overflows, missed_frames, kept_frames);
   endtask
 
   // COUNTS AFTER A GAP
@@ -1167,6 +1258,96 @@ module cfec_deskew_tb;
       finish_scenario($sformatf("core stopped at a boundary, %0d idle clocks", idle), 1'b1);
     end
 
+    // MISSED ALIGNMENT WORDS
+    // Every serving lane misses the word of frames 4, 7, 8 and 11, with
+    // a pair in a row
+    start_scenario(MOD_QPSK, 4'b1111, 4, 4, 0);
+    missed_mixed = 1'b0;
+    skew = '{3, 0, 17, 8};
+    lock_all(FRAME_OFFSET - 100, 0);
+    force_missed(4, 4'b1111);
+    force_missed(7, 4'b1111);
+    force_missed(8, 4'b1111);
+    force_missed(11, 4'b1111);
+    run_clocks(FRAME_OFFSET + 14 * FRAME_4);
+    finish_scenario("every serving lane missed, four cores", 1'b1, 4, 0);
+
+    // Three cores, with the disabled lane carrying the opposite mark
+    start_scenario(MOD_16QAM, 4'b1011, 6, 4, 0);
+    missed_mixed = 1'b0;
+    source_core = '{1, 2, 3, 0};
+    reported_id = '{1, 2, 3, 0};
+    skew = '{40, 0, 0, 12};
+    lock_all(FRAME_OFFSET - 100, 0);
+    force_missed(4, 4'b1011);
+    force_missed(5, 4'b0100);
+    force_missed(8, 4'b1111);
+    force_missed(9, 4'b1011);
+    force_missed(12, 4'b0011);
+    run_clocks(FRAME_OFFSET + 15 * FRAME_3);
+    finish_scenario("every serving lane missed, three cores", 1'b1, 3, 1);
+
+    // Some lanes missed and the others matched, so the frames leave as written
+    start_scenario(MOD_QPSK, 4'b1111, 4, 4, 0);
+    missed_mixed = 1'b0;
+    source_core = '{2, 0, 3, 1};
+    reported_id = '{2, 0, 3, 1};
+    skew = '{5, 0, 12, 20};
+    lock_all(FRAME_OFFSET - 100, 0);
+    force_missed(4, 4'b0111);
+    force_missed(5, 4'b1000);
+    force_missed(6, 4'b0110);
+    force_missed(9, 4'b1110);
+    force_missed(10, 4'b1111);
+    run_clocks(FRAME_OFFSET + 13 * FRAME_4);
+    finish_scenario("some serving lanes missed", 1'b1, 1, 4);
+
+    // The only lane that matched has no accepted ID, so every serving lane
+    // missed. Frame 9 keeps a matched lane that serves.
+    start_scenario(MOD_QPSK, 4'b1111, 4, 4, 0);
+    missed_mixed = 1'b0;
+    id_delay = '{0, 0, 0, 100_000};
+    skew = '{1, 2, 3, 4};
+    lock_all(FRAME_OFFSET - 100, 0);
+    force_missed(5, 4'b0111);
+    force_missed(8, 4'b0111);
+    force_missed(9, 4'b0011);
+    run_clocks(FRAME_OFFSET + 12 * FRAME_4);
+    finish_scenario("only matched lane unmapped", 1'b1, 2, 1);
+
+    // The only lane that matched is beyond the skew limit and substituted.
+    // The lanes lock between frame starts -2 and -1 of lane 3, so the read
+    // side synchronizes on lanes 0 to 2.
+    start_scenario(MOD_QPSK, 4'b1111, 4, 4, 0);
+    missed_mixed = 1'b0;
+    skew = '{0, 5, 9, 52};
+    lock_all(FRAME_OFFSET - 150, 0);
+    force_missed(6, 4'b0111);
+    force_missed(9, 4'b0111);
+    force_missed(10, 4'b0011);
+    run_clocks(FRAME_OFFSET + 13 * FRAME_4);
+    finish_scenario("only matched lane beyond the limit", 1'b1, 2, 1);
+
+    // Lane 2 unlocks at data clock 40 of missed frame 6, which stays erased
+    // to its end. In frame 11 the only matched lane unlocks inside the frame,
+    // which is read as written.
+    start_scenario(MOD_QPSK, 4'b1111, 4, 4, 0);
+    missed_mixed = 1'b0;
+    skew = '{0, 6, 2, 11};
+    lock_all(FRAME_OFFSET - 100, 0);
+    force_missed(6, 4'b1111);
+    at(FRAME_OFFSET + 2 + 6 * FRAME_4 + 40, 2, 1'b0, 2);
+    at(FRAME_OFFSET + 2 + 8 * FRAME_4 + 50, 2, 1'b1, 2);
+    force_missed(11, 4'b1101);
+    at(FRAME_OFFSET + 6 + 11 * FRAME_4 + 30, 1, 1'b0, 6);
+    at(FRAME_OFFSET + 6 + 13 * FRAME_4 + 50, 1, 1'b1, 6);
+    run_clocks(FRAME_OFFSET + 17 * FRAME_4);
+    finish_scenario("missed frame with an unlock inside", 1'b1, 1, 1);
+    if (missed_cut != 1) begin
+      fail($sformatf("%0d missed frames with a lane that stopped inside, expected 1", missed_cut));
+    end
+
+    $display("missed frames %0d, frames with a missed lane kept %0d", missed_total, kept_total);
     if (frames_checked < 150) fail($sformatf("only %0d frames checked", frames_checked));
     if (errors == 0) begin
       $display("PASS cfec_deskew_tb N=%0d: %0d frames, %0d clocks checked, latency %0d", N,

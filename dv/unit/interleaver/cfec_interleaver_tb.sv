@@ -15,6 +15,7 @@ module cfec_interleaver_tb;
     bit frame_start;
     bit erased;
     bit discontinuity;
+    bit frame_missed;
     bit three_core;
     bit [1:0] rel_threshold;
   } write_t;
@@ -24,6 +25,10 @@ module cfec_interleaver_tb;
   int   errors;
   int   checks;
   int   cycle;
+  int   missed_four;  // missed frames driven whole with four cores
+  int   missed_three;  // and with three
+  int   missed_at_resync;  // missed frames reported with a resynchronization or just after one
+  int   missed_writes;  // writes seen with the missed mark
 
   cfec_cfg_if cfg ();
   cfec_deskew_if deskewed ();
@@ -73,7 +78,7 @@ module cfec_interleaver_tb;
     stream_length += TRIB_BITS;
   endtask
 
-  task automatic build_frame(input bit three_core, input bit discontinuity);
+  task automatic build_frame(input bit three_core, input bit discontinuity, input bit missed);
     int tributaries;
     int pointer[TRIBS];
     tributaries = three_core ? 6 : 8;
@@ -108,6 +113,7 @@ module cfec_interleaver_tb;
       write.block_start = write.write_index == 0;
       write.frame_start = first == 0;
       write.discontinuity = first == 0 && discontinuity;
+      write.frame_missed = first == 0 && missed;
       write.three_core = three_core;
       write.rel_threshold = rel_threshold;
       expected.push_back(write);
@@ -197,6 +203,7 @@ module cfec_interleaver_tb;
       write.frame_start = fill.frame_start;
       write.erased = fill.erased;
       write.discontinuity = fill.discontinuity;
+      write.frame_missed = fill.frame_missed;
       write.three_core = fill.three_core;
       write.rel_threshold = fill.rel_threshold;
       observed.push_back(write);
@@ -223,33 +230,36 @@ module cfec_interleaver_tb;
         end
         errors++;
       end
+      if (got.frame_missed) missed_writes++;
       if (got.write_index != want.write_index || got.block_start != want.block_start
           || got.frame_start != want.frame_start || got.erased != want.erased
-          || got.discontinuity != want.discontinuity || got.three_core != want.three_core
-          || got.rel_threshold != want.rel_threshold) begin
+          || got.discontinuity != want.discontinuity || got.frame_missed != want.frame_missed
+          || got.three_core != want.three_core || got.rel_threshold != want.rel_threshold) begin
         $display(
-            "ERROR: write %0d marks: got index %0d block %0b frame %0b erased %0b disc %0b three %0b threshold %0d, expected erased %0b disc %0b three %0b threshold %0d",
+            "ERROR: write %0d marks: got index %0d block %0b frame %0b erased %0b disc %0b missed %0b three %0b threshold %0d, expected erased %0b disc %0b missed %0b three %0b threshold %0d",
             want.write_index, got.write_index, got.block_start, got.frame_start, got.erased,
-            got.discontinuity, got.three_core, got.rel_threshold, want.erased, want.discontinuity,
-            want.three_core, want.rel_threshold);
+            got.discontinuity, got.frame_missed, got.three_core, got.rel_threshold, want.erased,
+            want.discontinuity, want.frame_missed, want.three_core, want.rel_threshold);
         errors++;
       end
     end
   endtask
 
   // DRIVER
+  // The missed mark counts only with the frame start, so every other clock
+  // carries junk there
   task automatic idle_clock();
     deskewed.valid <= 1'b0;
     deskewed.resync <= 1'b0;
     deskewed.frame_start <= 1'b0;
     deskewed.discontinuity <= 1'b0;
-    deskewed.frame_missed <= 1'b0;
+    deskewed.frame_missed <= 1'($urandom_range(1));
     deskewed.soft_bits <= 'x;
     @(negedge clk);
   endtask
 
-  task automatic drive_clock(input bit frame_start, input bit discontinuity, input bit three_core,
-                             input int erase_percent, input bit capture);
+  task automatic drive_clock(input bit frame_start, input bit discontinuity, input bit missed,
+                             input bit three_core, input int erase_percent, input bit capture);
     soft_t [CORES-1:0][CORE_BITS-1:0] word;
     logic [CORES-1:0] erased;
     logic [CORES-1:0] substituted;
@@ -267,7 +277,7 @@ module cfec_interleaver_tb;
     deskewed.substituted <= substituted;
     deskewed.frame_start <= frame_start;
     deskewed.discontinuity <= discontinuity;
-    deskewed.frame_missed <= 1'b0;
+    deskewed.frame_missed <= frame_start ? missed : 1'($urandom_range(1));
     deskewed.three_core <= three_core;
     deskewed.rel_threshold <= rel_threshold;
     if (capture) capture_clock(word, erased | substituted);
@@ -277,16 +287,20 @@ module cfec_interleaver_tb;
   // Drives one frame, or its first clocks when cut is not negative. A
   // resynchronization is reported with the data clock resync_at before the
   // last one, or -resync_at clocks after it, and none when resync_at is
-  // NO_RESYNC.
+  // NO_RESYNC. The discontinuity and missed marks are drawn, or forced by a
+  // pick of 0 or 1.
   localparam int NO_RESYNC = -1000;
 
   task automatic drive_frame(input bit three_core, input int gap_percent, input int cut,
-                             input int resync_at = NO_RESYNC);
+                             input int resync_at = NO_RESYNC, input int missed_pick = -1,
+                             input int discontinuity_pick = -1);
     int clocks;
     bit discontinuity;
+    bit missed;
     int erase_percent;
     clocks = three_core ? DATA_CLOCKS_3 : DATA_CLOCKS_4;
-    discontinuity = $urandom_range(3) == 0;
+    discontinuity = discontinuity_pick >= 0 ? discontinuity_pick != 0 : $urandom_range(3) == 0;
+    missed = missed_pick >= 0 ? missed_pick != 0 : $urandom_range(3) == 0;
     erase_percent = $urandom_range(3) == 0 ? 0 : $urandom_range(4);
     rel_threshold = 2'($urandom_range(3));
     stream_length = 0;
@@ -297,12 +311,14 @@ module cfec_interleaver_tb;
       if (resync_at >= 0 && data_clock == clocks - 1 - resync_at) begin
         deskewed.valid <= 1'b1;
         report_resync();
-        drive_clock_keep(data_clock == 0, discontinuity, three_core, erase_percent);
+        drive_clock_keep(data_clock == 0, discontinuity, missed, three_core, erase_percent);
       end else begin
-        drive_clock(data_clock == 0, discontinuity, three_core, erase_percent, 1'b1);
+        drive_clock(data_clock == 0, discontinuity, missed, three_core, erase_percent, 1'b1);
       end
     end
-    build_frame(three_core, discontinuity);
+    build_frame(three_core, discontinuity, missed);
+    if (missed && three_core) missed_three++;
+    else if (missed) missed_four++;
     if (resync_at < 0 && resync_at != NO_RESYNC) begin
       repeat (-resync_at - 1) idle_clock();
       deskewed.valid <= 1'b0;
@@ -315,7 +331,7 @@ module cfec_interleaver_tb;
   endtask
 
   // A data clock driven with the resync report that the caller has set
-  task automatic drive_clock_keep(input bit frame_start, input bit discontinuity,
+  task automatic drive_clock_keep(input bit frame_start, input bit discontinuity, input bit missed,
                                   input bit three_core, input int erase_percent);
     soft_t [CORES-1:0][CORE_BITS-1:0] word;
     logic [CORES-1:0] erased;
@@ -332,7 +348,7 @@ module cfec_interleaver_tb;
     deskewed.substituted <= substituted;
     deskewed.frame_start <= frame_start;
     deskewed.discontinuity <= discontinuity;
-    deskewed.frame_missed <= 1'b0;
+    deskewed.frame_missed <= frame_start ? missed : 1'($urandom_range(1));
     deskewed.three_core <= three_core;
     deskewed.rel_threshold <= rel_threshold;
     capture_clock(word, erased | substituted);
@@ -344,6 +360,10 @@ module cfec_interleaver_tb;
     errors = 0;
     checks = 0;
     cycle = 0;
+    missed_four = 0;
+    missed_three = 0;
+    missed_at_resync = 0;
+    missed_writes = 0;
     cfg.modulation = MOD_QPSK;
     cfg.core_enable = '1;
     cfg.three_core = 1'b0;
@@ -373,24 +393,31 @@ module cfec_interleaver_tb;
 
     // Resynchronizations reported with the last data clocks, as at full size,
     // and after the frame, as at reduced size. A second report with no frame
-    // in between flushes nothing.
+    // in between flushes nothing. The frame before the report and the
+    // discontinuity-marked one after it are missed in turn, each alone and
+    // both together.
     repeat (6) idle_clock();
     report_resync();
     @(negedge clk);
     repeat (6) idle_clock();
     for (int frame = 0; frame < 12; frame++) begin
       int resync_at;
+      int missed_before;
+      int missed_after;
       // Reports 1 to 3 clocks after the last data clock meet its write
       if (frame % 2 == 0) resync_at = $urandom_range(2);
       else if (frame < 6) resync_at = -(frame / 2 + 1);
       else resync_at = -$urandom_range(4, 20);
-      drive_frame(1'($urandom_range(1)), $urandom_range(20), -1, resync_at);
+      missed_before = frame % 4 == 1 || frame % 4 == 3 ? 1 : 0;
+      missed_after  = frame % 4 == 2 || frame % 4 == 3 ? 1 : 0;
+      drive_frame(1'($urandom_range(1)), $urandom_range(20), -1, resync_at, missed_before);
       if (frame % 3 == 0) begin
         report_resync();
         @(negedge clk);
         repeat (4) idle_clock();
       end
-      drive_frame(1'($urandom_range(1)), 0, -1);
+      drive_frame(1'($urandom_range(1)), 0, -1, NO_RESYNC, missed_after, 1);
+      missed_at_resync += missed_before + missed_after;
       compare_writes();
     end
     repeat (6) idle_clock();
@@ -402,22 +429,24 @@ module cfec_interleaver_tb;
     // Reset in mid-frame, then the tail of a frame that must be ignored
     repeat (6) idle_clock();
     compare_writes();
-    drive_frame(1'b1, 10, 37);
+    drive_frame(1'b1, 10, 37, NO_RESYNC, 1);
     rst_n <= 1'b0;
     idle_clock();
     idle_clock();
     observed.delete();
     rst_n <= 1'b1;
-    for (int data_clock = 0; data_clock < 9; data_clock++) drive_clock(1'b0, 1'b0, 1'b0, 0, 1'b0);
+    for (int data_clock = 0; data_clock < 9; data_clock++) begin
+      drive_clock(1'b0, 1'b0, 1'b0, 1'b0, 0, 1'b0);
+    end
     repeat (4) idle_clock();
     if (observed.size() != 0) begin
       $display("ERROR: %0d writes after reset without a frame start", observed.size());
       errors++;
       observed.delete();
     end
-    drive_frame(1'b0, 5, -1);
-    drive_frame(1'b1, 5, -1);
-    drive_frame(1'b0, 0, -1);
+    drive_frame(1'b0, 5, -1, NO_RESYNC, 0);
+    drive_frame(1'b1, 5, -1, NO_RESYNC, 1);
+    drive_frame(1'b0, 0, -1, NO_RESYNC, 1);
 
     repeat (8) idle_clock();
     compare_writes();
@@ -430,9 +459,16 @@ module cfec_interleaver_tb;
       $display("ERROR: only %0d writes checked", checks);
       errors++;
     end
+    if (missed_four == 0 || missed_three == 0 || missed_at_resync < 12
+        || missed_writes != missed_four + missed_three) begin
+      $display(
+          "ERROR: %0d missed writes for %0d missed frames with four cores, %0d with three, %0d around a resynchronization",
+          missed_writes, missed_four, missed_three, missed_at_resync);
+      errors++;
+    end
     if (errors == 0) begin
-      $display("PASS cfec_interleaver_tb N=%0d: %0d writes checked, %0d flushes", N, checks,
-               flushes);
+      $display("PASS cfec_interleaver_tb N=%0d: %0d writes checked, %0d flushes, %0d missed frames",
+               N, checks, flushes, missed_writes);
     end else begin
       $fatal(1, "FAIL cfec_interleaver_tb N=%0d: %0d errors in %0d writes", N, errors, checks);
     end
