@@ -1316,12 +1316,12 @@ module cfec_deskew_tb;
     finish_scenario("only matched lane unmapped", 1'b1, 2, 1);
 
     // The only lane that matched is beyond the skew limit and substituted.
-    // The lanes lock between frame starts -2 and -1 of lane 3, so the read
-    // side synchronizes on lanes 0 to 2.
+    // The lanes lock just before frame start -1 of lane 0 and after frame
+    // start -2 of lane 3, so the read side synchronizes on lanes 0 to 2.
     start_scenario(MOD_QPSK, 4'b1111, 4, 4, 0);
     missed_mixed = 1'b0;
     skew = '{0, 5, 9, 52};
-    lock_all(FRAME_OFFSET - 150, 0);
+    lock_all(FRAME_OFFSET - FRAME_4 - 4, 0);
     force_missed(6, 4'b0111);
     force_missed(9, 4'b0111);
     force_missed(10, 4'b0011);
