@@ -373,10 +373,11 @@ exactly those frames, with four and three cores.
    * - erasure and discontinuity marks on row writes
      - ``interleaver_n32``, ``interleaver_n128``
      - ``c_erased_write``, ``c_discontinuity_write``
-   * - missed mark on the first write of a missed frame only, with four and
-       three cores and around a resynchronization
+   * - missed mark on the first write of a missed frame only
+       (``a_missed_mark_on_first_write``), with four and three cores and around
+       a resynchronization
      - ``interleaver_n32``, ``interleaver_n128``
-     -
+     - ``c_missed_three_core_write``
 
 Decoder
 -------

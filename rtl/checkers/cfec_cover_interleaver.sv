@@ -7,6 +7,7 @@ module cfec_cover_interleaver (
     input logic frame_start,
     input logic erased,
     input logic discontinuity,
+    input logic frame_missed,
     input logic last_write,
     input logic flush_wanted,
     input logic frame_closed,
@@ -21,6 +22,9 @@ module cfec_cover_interleaver (
 
   c_discontinuity_write :
   cover property (@(posedge clk) rst_n && write && frame_start && discontinuity);
+
+  c_missed_three_core_write :
+  cover property (@(posedge clk) rst_n && write && frame_missed && three_core);
 
   // FLUSH
   c_flush_after_write :
@@ -39,6 +43,7 @@ bind cfec_interleaver cfec_cover_interleaver u_cover (
     .frame_start  (fill.frame_start),
     .erased       (fill.erased),
     .discontinuity(fill.discontinuity),
+    .frame_missed (fill.frame_missed),
     .last_write   (last_write),
     .flush_wanted (flush_wanted),
     .frame_closed (frame_closed),
