@@ -1263,21 +1263,41 @@ Mutants
 -------
 
 A mutant is a one-line fault in a copy of the tree under ``build/mutants``,
-never in the design. ``mutants/table.tsv`` keeps every row drawn, with its file,
-line, class, old and new text, the test that must catch it and its state. The
-lines were drawn once with shuf from a fixed random source, across the units
-and half in control logic, and each fault comes from a fixed list of
-operators. The draw takes only logic that reaches the netlist, so it skips
-declarations, loop headers, localparams, generate conditions and the bodies of
-functions that only those call. The table is committed before any run, and
-later draws only add rows. A row that does not build is a failure of the draw,
-never a kill, and it leaves the table, as does a row whose line is gone.
-``mutants/ci.list`` names the rows that ``make mutants`` runs. These are the
-30 rows of the first draws and m39 to m41. The later three were drawn from
-the blocks split out of the commit arbiter, the window and the syndrome store
-after those draws, as their share of the 30 by the number of lines a fault
-fits (126 of 1,135 lines not yet drawn, two control rows and one datapath
-row).
+never in the design. ``mutants/table.tsv`` keeps every row drawn, with its
+file, line, class, old and new text, the test that must catch it and its state.
+The lines were drawn once with shuf from a fixed random source, across the
+units and half in control logic, and each fault comes from a fixed list of
+operators. In every draw shuf takes its random bits from
+``scripts/mutants_random_source``. The draw takes only logic that reaches the
+netlist, so it skips declarations, loop headers, localparams, generate
+conditions and the bodies of functions that only those call. The table is
+committed before any run, and later draws only add rows. A row that does not
+build is a failure of the draw, never a kill, and it leaves the table, as does
+a row whose line is gone. ``mutants/ci.list`` names the rows that
+``make mutants`` runs. These are the 30 rows of the first draws, m39 to m41 and
+m42 to m45, 37 rows in all. m39 to m41 were drawn from the blocks split out of
+the commit arbiter, the window and the syndrome store after those draws, as
+their share of the 30 by the number of lines a fault fits (126 of 1,135 lines
+not yet drawn, two control rows and one datapath row).
+
+m42 to m45 were drawn from the lines that were added or changed when the
+missed mark of an alignment word was carried to the flags. These lines are in
+five files:
+
+- the aligner's missed mark (``cfec_aligner.sv``)
+- the deskew lane's buffer word (``cfec_deskew_lane.sv``)
+- the deskew's judgement of a missed frame and its erasure (``cfec_deskew.sv``)
+- the interleaver's carry of the mark (``cfec_interleaver.sv``)
+- the scheduler's flag below a missed frame (``cfec_sched.sv``)
+
+A fault fits 22 of those lines, 18 control and 4 datapath, and the draw took
+two rows of each class with the script's shares per unit and the same random
+source. We left one line out of the pool, the scheduler's write of the flag
+below a missed frame. Its target holds a cast, which the script does not take
+for a target, so the relation operator turns its nonblocking ``<=`` into ``>``
+and the fault would not build. The scheduler row (m42) runs against
+``decoder_marks_n32``, the decoder case that drives missed frames, and the
+others against the unit tests of their modules, which check the mark.
 
 ``make mutants`` first builds and runs every test that the rows name in a
 clean copy of its own, and each of those runs must pass. Every row is then
