@@ -67,7 +67,7 @@ void cfec_case_defaults(cfec_case_t *spec) {
   spec->slip_port = -1;
   spec->switch_frame = -1;
   spec->return_frame = -1;
-  spec->spoil_core = -1;
+  spec->spoil_last = -1;
   spec->spoil_bits = -1;
   spec->count_core = -1;
   spec->stall_frame = -1;
@@ -352,13 +352,24 @@ static int parse_spoil_bits(cfec_case_t *spec, const char *text) {
   return 0;
 }
 
-/* spoil_frame FRAME BITS, one more word of spoil_core */
+/* spoil_core K, the same as spoil_cores with bit K alone */
+static int parse_spoil_core(cfec_case_t *spec, int core) {
+  if (core < 0 || core >= CFEC_CORES) return 1;
+  spec->spoil_cores = 1 << core;
+  return 0;
+}
+
+/* spoil_frame FRAME BITS [CORES], one more word on the cores of spoil_cores
+   or on those of the CORES mask */
 static int parse_spoil_frame(cfec_case_t *spec, const char *text) {
-  int values[2];
-  if (parse_ints(text, values, 2) != 2 || spec->spoil_total == CFEC_MAX_SPOILS) return 1;
+  int values[3] = {0, 0, 0};
+  int count = parse_ints(text, values, 3);
+  if (count < 2 || spec->spoil_total == CFEC_MAX_SPOILS) return 1;
   if (values[0] < 0 || values[1] < 1 || values[1] > 64) return 1;
+  if (count == 3 && (values[2] < 1 || values[2] > 0xF)) return 1;
   spec->spoil[spec->spoil_total].frame = values[0];
   spec->spoil[spec->spoil_total].bits = values[1];
+  spec->spoil[spec->spoil_total].cores = values[2];
   spec->spoil_total++;
   return 0;
 }
@@ -432,7 +443,8 @@ int cfec_case_load(cfec_case_t *spec, const char *path) {
     else if (!strcmp(key, "datapath_reset_clock")) spec->datapath_reset_clock = number;
     else if (!strcmp(key, "interface_reset_clock")) spec->interface_reset_clock = number;
     else if (!strcmp(key, "expect_truncation")) spec->expect_truncation = number;
-    else if (!strcmp(key, "spoil_core")) spec->spoil_core = number;
+    else if (!strcmp(key, "spoil_core")) errors += parse_spoil_core(spec, number);
+    else if (!strcmp(key, "spoil_cores")) spec->spoil_cores = number & 0xF;
     else if (!strcmp(key, "stall_frame")) spec->stall_frame = number;
     else if (!strcmp(key, "stall_block")) spec->stall_block = number;
     else if (!strcmp(key, "flip_bit")) errors += parse_flip(spec, value);
@@ -505,11 +517,15 @@ static uint64_t spread_bits(int bits) {
   return mask;
 }
 
+/* A spoil_frame line holds every spoiled word of its frame */
 uint64_t cfec_case_spoil_mask(const cfec_case_t *spec, int core, int frame) {
-  if (spec->spoil_core < 0 || core != spec->spoil_core) return 0;
+  if (core < 0 || core >= CFEC_CORES) return 0;
   for (int k = spec->spoil_total - 1; k >= 0; k--) {
-    if (spec->spoil[k].frame == frame) return spread_bits(spec->spoil[k].bits);
+    if (spec->spoil[k].frame != frame) continue;
+    int cores = spec->spoil[k].cores ? spec->spoil[k].cores : spec->spoil_cores;
+    return (cores >> core) & 1 ? spread_bits(spec->spoil[k].bits) : 0;
   }
+  if (!((spec->spoil_cores >> core) & 1)) return 0;
   if (frame < spec->spoil_first || frame > spec->spoil_last) return 0;
   return spec->spoil_bits < 0 ? 0xFFFFull : spread_bits(spec->spoil_bits);
 }

@@ -43,10 +43,11 @@ typedef struct cfec_bit_flip {
   int column;
 } cfec_bit_flip_t;
 
-/* One more spoiled alignment word of spoil_core */
+/* One more spoiled alignment word on each of its cores */
 typedef struct cfec_spoil {
   int frame;                   /* transmitter frame */
   int bits;                    /* bits flipped, spread over the word */
+  int cores;                   /* logical cores, one bit each, 0 for spoil_cores */
 } cfec_spoil_t;
 
 typedef struct cfec_case {
@@ -87,7 +88,7 @@ typedef struct cfec_case {
   int switch_modulation;
   int switch_cores;
   int return_frame;            /* transmitter frame that goes back to the first mode */
-  int spoil_core;              /* logical core whose alignment words are spoiled */
+  int spoil_cores;             /* logical cores whose alignment words are spoiled, one bit each */
   int spoil_first;             /* first and last transmitter frame spoiled */
   int spoil_last;
   int spoil_bits;              /* bits flipped in those words, spread over the word, -1 the first 16 */

@@ -516,9 +516,9 @@ int cfec_dpi_flip_frame(int k) {
   return k >= 0 && k < dpi_case.flip_total ? dpi_case.flip[k].frame : -1;
 }
 
-/* Bits flipped in the alignment word of the case's spoiled core in a transmitter frame */
-int cfec_dpi_spoiled_bits(int frame) {
-  return __builtin_popcountll(cfec_case_spoil_mask(&dpi_case, dpi_case.spoil_core, frame));
+/* Bits flipped in the alignment word of a logical core in a transmitter frame */
+int cfec_dpi_spoiled_bits(int frame, int core) {
+  return __builtin_popcountll(cfec_case_spoil_mask(&dpi_case, core, frame));
 }
 
 void cfec_dpi_close(void) {

@@ -78,7 +78,10 @@ package cfec_tb_pkg;
   import "DPI-C" function int cfec_dpi_reset_split();
   import "DPI-C" function longint cfec_dpi_decoder_event(input int which);
   import "DPI-C" function int cfec_dpi_flip_frame(input int k);
-  import "DPI-C" function int cfec_dpi_spoiled_bits(input int frame);
+  import "DPI-C" function int cfec_dpi_spoiled_bits(
+    input int frame,
+    input int core
+  );
   import "DPI-C" function void cfec_dpi_close();
   import "DPI-C" function longint cfec_dpi_step();
   import "DPI-C" function int cfec_dpi_request_apply(
@@ -171,6 +174,7 @@ package cfec_tb_pkg;
     bit       flagged_frame[int];  // transmitter frames with a flagged beat
     bit       finished_frame[int];  // transmitter frames taken whole
     logic [BLOCKS_PER_FRAME-1:0] flagged_blocks[int];  // flagged at their middle beat, per transmitter frame
+    logic [BLOCKS_PER_FRAME-1:0] wrong_blocks[int];  // a payload bit differs, flagged or not, per transmitter frame
 
     // Frozen-core limit, the blocks of one frame that may leave unflagged and wrong
     int       limit_frame;  // transmitter frame, -1 none
@@ -209,6 +213,22 @@ package cfec_tb_pkg;
     function void note_limit_blocks(int beat, bit [TDATA_W-1:0] difference);
       for (int i = 0; i < TDATA_W; i++) begin
         if (difference[i]) limit_wrong[(beat*TDATA_W+i)/BLOCK_PAYLOAD] = 1'b1;
+      end
+    endfunction
+
+    function void note_wrong_blocks(int frame, int beat, bit [TDATA_W-1:0] difference);
+      if (!wrong_blocks.exists(frame)) wrong_blocks[frame] = '0;
+      for (int block = 0; block < BLOCKS_PER_FRAME; block++) begin
+        int low;
+        int high;
+        bit [TDATA_W-1:0] span;
+        low  = block * BLOCK_PAYLOAD - beat * TDATA_W;
+        high = low + BLOCK_PAYLOAD;
+        if (high <= 0 || low >= TDATA_W) continue;
+        if (low < 0) low = 0;
+        span = {TDATA_W{1'b1}} << low;
+        if (high < TDATA_W) span &= ~({TDATA_W{1'b1}} << high);
+        if ((difference & span) != '0) wrong_blocks[frame][block] = 1'b1;
       end
     endfunction
 
@@ -373,6 +393,7 @@ package cfec_tb_pkg;
     function bit step(beat_t beat);
       bit [TDATA_W-1:0] expected_data;
       bit [TDATA_W-1:0] payload;
+      bit transmitted;
       int keep_bytes, last, flagged, count, beats;
 
       // Reset marks
@@ -505,8 +526,10 @@ package cfec_tb_pkg;
       end
 
       // Unflagged beats carry the transmitted payload
+      transmitted = cfec_dpi_payload(count, beat_index, payload) != 0;
+      if (transmitted && beat.data != payload) note_wrong_blocks(count, beat_index, beat.data ^ payload);
       if (!beat.user[TUSER_FLAGGED]) begin
-        if (cfec_dpi_payload(count, beat_index, payload) == 0) begin
+        if (!transmitted) begin
           error($sformatf("frame %0d was never transmitted", count));
         end else if (count == limit_frame) begin
           bit [TDATA_W-1:0] difference;

@@ -1169,20 +1169,44 @@ module cfec_top_tb;
   endfunction
 
   // MISSED ALIGNMENT WORDS
-  // With +expect_missed=K a frame whose alignment word the case spoils in more
-  // than AW_TOL bits must leave with every block flagged, and after the first
-  // K frames at the sink the frames must follow one another with every other
-  // block unflagged. The blocks next to a missed frame pair with erased bits,
-  // and a miscorrection there can carry the flag on, so a frame on either side
-  // may have flagged blocks that run on without a gap from the missed frame.
-  // The lane stays locked, so LOCK_LOST must never be pending and STATUS must
-  // show every enabled lane locked at the end.
+  // With +expect_missed=K every frame after the first K at the sink must
+  // follow the one before it and leave unflagged, with these exceptions for
+  // the alignment words that the case spoils in more than AW_TOL bits. A
+  // frame whose word missed on every enabled lane is erased, so it leaves
+  // with every block flagged, and so does the frame before it, whose payload
+  // must still be right. The first block of the frame after it pairs with
+  // erased bits, so that frame may hold a run of flagged blocks from block 0.
+  // A frame whose word missed on some enabled lanes and matched on others is
+  // read as written and gets no exception. The lanes stay locked, so LOCK_LOST
+  // must never be pending and STATUS must show every enabled lane locked at
+  // the end.
   localparam int MISSED_DECODED_MIN = 4;  // unflagged frames needed after the last miss
 
   int missed_after;
 
-  function automatic bit word_missed(int frame);
-    return cfec_dpi_spoiled_bits(frame) > int'(cfec_dpi_case("cfg_align") & 'h3F);
+  function automatic int enabled_cores();
+    return $countones(cfec_dpi_case("cfg_mode") & 'hF0) == 3 ? 3 : 4;
+  endfunction
+
+  // Enabled logical lanes whose word of a transmitter frame misses
+  function automatic int lanes_missed(int frame);
+    int count;
+    count = 0;
+    for (int core = 0; core < enabled_cores(); core++) begin
+      if (cfec_dpi_spoiled_bits(frame, core) > int'(cfec_dpi_case("cfg_align") & 'h3F)) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic bit frame_missed(int frame);
+    return lanes_missed(frame) == enabled_cores();
+  endfunction
+
+  function automatic bit frame_spoiled(int frame);
+    for (int core = 0; core < CORES; core++) begin
+      if (cfec_dpi_spoiled_bits(frame, core) > 0) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Block 0 first, for printing
@@ -1192,16 +1216,12 @@ module cfec_top_tb;
     return reversed;
   endfunction
 
-  // Flags left once the runs that touch a missed neighbour are taken away
-  function automatic logic [BLOCKS_PER_FRAME-1:0] flags_apart(int frame,
-                                                               logic [BLOCKS_PER_FRAME-1:0] flags);
-    if (word_missed(frame - 1)) begin
-      for (int block = 0; block < BLOCKS_PER_FRAME && flags[block]; block++) flags[block] = 1'b0;
-    end
-    if (word_missed(frame + 1)) begin
-      for (int block = BLOCKS_PER_FRAME - 1; block >= 0 && flags[block]; block--) flags[block] = 1'b0;
-    end
-    return flags;
+  function automatic void print_missed(int frame, logic [BLOCKS_PER_FRAME-1:0] flags);
+    string bits;
+    bits = "";
+    for (int core = 0; core < CORES; core++) bits = {bits, $sformatf(" %0d", cfec_dpi_spoiled_bits(frame, core))};
+    $display("missed: frame %0d, wrong bits of the word on lanes 0 to 3%s, %0d of %0d lanes missed, flags of blocks 0 to 5 %b",
+             frame, bits, lanes_missed(frame), enabled_cores(), in_block_order(flags));
   endfunction
 
   task automatic check_missed_words();
@@ -1212,6 +1232,7 @@ module cfec_top_tb;
     int          first;
     int          previous;
     int          missed;
+    int          partly_missed;
     int          decoded_after;
 
     // Lock at the end of the run
@@ -1228,9 +1249,12 @@ module cfec_top_tb;
     first = -1;
     previous = -1;
     missed = 0;
+    partly_missed = 0;
     decoded_after = 0;
     foreach (scoreboard.finished_frame[frame]) begin
       logic [BLOCKS_PER_FRAME-1:0] flags;
+      logic [BLOCKS_PER_FRAME-1:0] wrong;
+      logic [BLOCKS_PER_FRAME-1:0] allowed;
       seen++;
       if (seen <= missed_after) continue;
       if (first < 0) first = frame;
@@ -1239,37 +1263,58 @@ module cfec_top_tb;
       end
       previous = frame;
       flags = scoreboard.flagged_blocks.exists(frame) ? scoreboard.flagged_blocks[frame] : '0;
-      if (word_missed(frame)) begin
-        $display("missed: frame %0d, %0d bits of its word wrong, flags of blocks 0 to 5 %b", frame,
-                 cfec_dpi_spoiled_bits(frame), in_block_order(flags));
+      wrong = scoreboard.wrong_blocks.exists(frame) ? scoreboard.wrong_blocks[frame] : '0;
+      if (frame_spoiled(frame - 1) || frame_spoiled(frame) || frame_spoiled(frame + 1)) begin
+        print_missed(frame, flags);
+      end
+
+      // Erased frame and the frame before it
+      if (frame_missed(frame)) begin
         if (flags != '1) begin
-          fail($sformatf("frame %0d missed its word and left the flags of blocks 0 to 5 %b",
+          fail($sformatf("frame %0d missed its word on every lane and left the flags of blocks 0 to 5 %b",
                          frame, in_block_order(flags)));
         end
         missed++;
         decoded_after = 0;
         continue;
       end
-      if (word_missed(frame - 1) || word_missed(frame + 1) || cfec_dpi_spoiled_bits(frame) > 0) begin
-        $display("missed: frame %0d, %0d bits of its word wrong, flags of blocks 0 to 5 %b", frame,
-                 cfec_dpi_spoiled_bits(frame), in_block_order(flags));
+      if (frame_missed(frame + 1)) begin
+        if (flags != '1) begin
+          fail($sformatf("frame %0d before a missed frame left the flags of blocks 0 to 5 %b", frame,
+                         in_block_order(flags)));
+        end
+        if (wrong != '0) begin
+          fail($sformatf("frame %0d before a missed frame left blocks 0 to 5 with wrong payload %b",
+                         frame, in_block_order(wrong)));
+        end
+        continue;
       end
-      if (flags_apart(frame, flags) != 0) begin
+
+      // Every other frame, a partly missed one included
+      allowed = '0;
+      if (frame_missed(frame - 1)) begin
+        for (int block = 0; block < BLOCKS_PER_FRAME && flags[block]; block++) allowed[block] = 1'b1;
+      end
+      if (lanes_missed(frame) > 0) begin
+        partly_missed++;
+        decoded_after = 0;
+      end
+      if ((flags & ~allowed) != '0) begin
         fail($sformatf("frame %0d left the flags of blocks 0 to 5 %b", frame, in_block_order(flags)));
-      end else if (missed > 0 && flags == 0) begin
+      end else if ((missed > 0 || partly_missed > 0) && flags == '0 && lanes_missed(frame) == 0) begin
         decoded_after++;
       end
     end
 
     // Every missed word sent in the run is in the frames checked
     for (int frame = 0; frame <= int'(run_clocks) / frame_clocks; frame++) begin
-      if (word_missed(frame) && (frame < first || frame > previous)) begin
+      if (lanes_missed(frame) > 0 && (frame < first || frame > previous)) begin
         fail($sformatf("frame %0d with a missed word was not among the frames checked", frame));
       end
     end
-    $display("missed: %0d frames missed their word, %0d frames decoded after the last", missed,
-             decoded_after);
-    if (missed == 0) fail("no frame with a missed word came out");
+    $display("missed: %0d frames missed their word on every lane and %0d on some, %0d frames decoded after the last",
+             missed, partly_missed, decoded_after);
+    if (missed + partly_missed == 0) fail("no frame with a missed word came out");
     if (decoded_after < MISSED_DECODED_MIN) begin
       fail($sformatf("only %0d frames decoded after the last missed word, at least %0d are needed",
                      decoded_after, MISSED_DECODED_MIN));
@@ -1455,6 +1500,27 @@ module cfec_top_tb;
     end
   endfunction
 
+  // FROZEN FRAME
+  // With +expect_frame_flagged=F every block of transmitter frame F must
+  // leave flagged. A freeze that lasts over the next alignment word makes the
+  // frame after it a missed frame, which flags the frame of the freeze whole.
+  function automatic void check_frame_flagged();
+    int frame;
+    logic [BLOCKS_PER_FRAME-1:0] flags;
+    if (!$value$plusargs("expect_frame_flagged=%d", frame)) return;
+    if (!scoreboard.finished_frame.exists(frame)) begin
+      fail($sformatf("frame %0d never came out whole", frame));
+      return;
+    end
+    flags = scoreboard.flagged_blocks.exists(frame) ? scoreboard.flagged_blocks[frame] : '0;
+    $display("frozen: frame %0d left the flags of blocks 0 to 5 %b, wrong payload in %b", frame,
+             in_block_order(flags), in_block_order(
+             scoreboard.wrong_blocks.exists(frame) ? scoreboard.wrong_blocks[frame] : '0));
+    if (flags != '1) begin
+      fail($sformatf("frame %0d left the flags of blocks 0 to 5 %b", frame, in_block_order(flags)));
+    end
+  endfunction
+
   // TARGETS
   task automatic report_targets();
     real engine_share;
@@ -1518,6 +1584,7 @@ module cfec_top_tb;
     if (expect_decoded) check_decoded();
     check_review_events();
     check_limit();
+    check_frame_flagged();
     if (scoreboard.frames_done == 0) fail("no frame came out");
     if (cfec_dpi_case("expect_flagged") == 1 && scoreboard.flagged_beats == 0) begin
       fail("the case expects flagged beats and none came out");
