@@ -231,11 +231,20 @@ at all.
        change, and takes the next one
      - ``aligner_apply_n32``, ``aligner_apply_n128``, ``top_mix13_n32``
      -
-   * - a frame whose alignment word misses in lock leaves with every block
-       flagged while the lane stays locked, and the frames after it decode,
-       in both modulations, with three cores and at both sizes
+   * - a frame whose alignment word misses in lock on one lane, or on some
+       lanes but not on all, leaves unflagged and right while the lanes stay
+       locked, in both modulations, with three cores and at both sizes, with
+       ``AW_TOL`` + 1 or 16 wrong bits in the word
      - ``top_qpsk_aw_miss_n32``, ``top_qam16_aw_miss_n32``,
-       ``top_qpsk_three_core_aw_miss_n32``, ``top_qpsk_aw_miss_n128``
+       ``top_qpsk_three_core_aw_miss_n32``, ``top_qpsk_aw_miss_n128``,
+       ``top_qpsk_aw_one_lane_n32``, ``top_qam16_aw_one_lane_n32``,
+       ``top_qpsk_aw_one_lane_n128``, ``top_qam16_aw_one_lane_n128``,
+       ``top_qpsk_three_core_aw_lanes_n32``, ``top_qpsk_aw_some_lanes_n32``
+     -
+   * - a frame whose alignment word misses on every enabled lane leaves
+       erased, and the frame before it leaves flagged with its payload right,
+       with four and three cores
+     - ``top_qpsk_aw_all_lanes_n32``, ``top_qpsk_three_core_aw_lanes_n32``
      -
    * - ``UNLOCK_CNT`` - 1 misses in a row, a match and one more miss, with no
        unlock
@@ -553,14 +562,28 @@ counters at the end.
      -
    * - every core freezes for six frames at samples whose bits form a
        codeword braid, in both modulations, with three cores and at both
-       sizes, from a frame's first overhead clock or after its alignment
-       word. Only the blocks of the freeze's own frame that are filled after
-       it may leave unflagged and wrong (``+limit_frame`` and
-       ``+limit_blocks``), and one of them must
+       sizes, from a frame's first overhead clock, from its lane marker and
+       from a data clock in each of blocks 0 to 3. The freeze lasts over the
+       next alignment word, so the frame of the freeze, or the frame before
+       it when the freeze starts with a frame, must leave with every block
+       flagged (``+expect_frame_flagged``), and no wrong block may leave
+       unflagged
      - ``top_qpsk_cores_freeze_n32``, ``top_qpsk_cores_freeze_ones_n32``,
        ``top_qpsk_cores_freeze_offset_n32``, ``top_qam16_cores_freeze_n32``,
        ``top_qam16_cores_freeze_offset_n32``,
-       ``top_qpsk_three_core_freeze_n32``, ``top_qpsk_cores_freeze_n128``
+       ``top_qpsk_three_core_freeze_n32``,
+       ``top_qpsk_cores_freeze_block0_n32``,
+       ``top_qam16_cores_freeze_block1_n32``,
+       ``top_qam16_cores_freeze_block2_n32``,
+       ``top_qpsk_cores_freeze_block3_n32``, ``top_qpsk_cores_freeze_n128``,
+       ``top_qpsk_cores_freeze_frame_n128``,
+       ``top_qpsk_cores_freeze_point_n128``
+     -
+   * - every core freezes inside a frame and thaws before the next alignment
+       word. Only the blocks of that frame that are filled only from frozen
+       samples may leave unflagged and wrong (``+limit_frame`` and
+       ``+limit_blocks``), and one of them must
+     - ``top_qpsk_cores_freeze_short_n32``
      -
    * - legitimate traffic with an all-zero or all-one payload at low noise,
        every frame after the start unflagged
@@ -735,7 +758,10 @@ every lane, with Gaussian noise of standard deviation ``dead_sigma`` drawn from
 the dead-port random stream, and ``payload`` sends random, all-zero or all-one
 payload bits. Without these keys the stimulus of a case is unchanged bit for
 bit. A case with a limit gives its blocks in its comment, worked out from
-the freeze clock and the interleaver's row writes.
+the freeze clock and the interleaver's row writes. With
+``+expect_frame_flagged=F`` every block of transmitter frame F must leave
+flagged. The scoreboard also notes, for every frame, which blocks left with
+a payload bit wrong, flagged or not.
 
 With ``mix_resets`` a mix also draws one ``rst_n`` and one ``presetn``, from a
 random stream of its own, so the draws of a mix without the key stay as they
@@ -800,17 +826,24 @@ logical core over a span of transmitter frames, with the check field right.
 
 The case keys ``spoil_core``, ``spoil_first`` and ``spoil_last`` spoil the
 alignment words of one logical core over a span of transmitter frames in their
-first 16 bits. With ``spoil_bits`` those words have exactly that many bits
-wrong instead, spread evenly over the word, and each ``spoil_frame`` line
-spoils one more word of the same core with a count of its own. With
-``+expect_missed=K`` every frame whose word has more than ``AW_TOL`` wrong bits
-must leave with all six blocks flagged, and after the first K frames at the
-sink the frames must follow one another with every other block unflagged. The
-blocks next to a missed frame pair with erased bits, and a miscorrection there
-can carry the flag further, so the frames on either side may hold a run of
-flagged blocks that reaches the missed frame. At least four frames must
-decode after the last miss. At the end ``STATUS.LANE_LOCKED`` must show every
-enabled lane, and ``LOCK_LOST`` must never have been pending.
+first 16 bits. ``spoil_cores`` gives a mask of logical cores in place of
+``spoil_core``. With ``spoil_bits`` those words have exactly that many bits
+wrong instead, spread evenly over the word. Each ``spoil_frame`` line spoils
+the words of one more frame with a count of its own, on the cores of the case
+or on those of a mask given as its third number, and for that frame it
+replaces the span.
+
+With ``+expect_missed=K`` the frames after the first K at the sink must follow
+one another and leave unflagged, apart from the frames that these rules name.
+A frame whose word has more than ``AW_TOL`` wrong bits on every enabled lane is
+a missed frame, and it must leave with all six blocks flagged. So must the
+frame before it, and that frame's payload must still be right. The first
+block of the frame after a missed frame pairs with erased bits, so that frame
+may hold a run of flagged blocks from block 0. A frame whose word misses on
+some lanes and not on others gets no exception. At least four frames must
+decode after the last frame with a missed word. At the end
+``STATUS.LANE_LOCKED`` must show every enabled lane, and ``LOCK_LOST`` must
+never have been pending.
 ``top_qpsk_aw_miss_n32`` also runs the APB traffic below, which compares
 ``STATUS`` with the model while the stream flows.
 

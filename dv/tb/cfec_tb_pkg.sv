@@ -174,7 +174,7 @@ package cfec_tb_pkg;
     bit       flagged_frame[int];  // transmitter frames with a flagged beat
     bit       finished_frame[int];  // transmitter frames taken whole
     logic [BLOCKS_PER_FRAME-1:0] flagged_blocks[int];  // flagged at their middle beat, per transmitter frame
-    logic [BLOCKS_PER_FRAME-1:0] wrong_blocks[int];  // a payload bit differs, flagged or not, per transmitter frame
+    logic [BLOCKS_PER_FRAME-1:0] wrong_blocks[int];  // a payload bit wrong, flagged or not
 
     // Frozen-core limit, the blocks of one frame that may leave unflagged and wrong
     int       limit_frame;  // transmitter frame, -1 none

@@ -1219,9 +1219,12 @@ module cfec_top_tb;
   function automatic void print_missed(int frame, logic [BLOCKS_PER_FRAME-1:0] flags);
     string bits;
     bits = "";
-    for (int core = 0; core < CORES; core++) bits = {bits, $sformatf(" %0d", cfec_dpi_spoiled_bits(frame, core))};
-    $display("missed: frame %0d, wrong bits of the word on lanes 0 to 3%s, %0d of %0d lanes missed, flags of blocks 0 to 5 %b",
-             frame, bits, lanes_missed(frame), enabled_cores(), in_block_order(flags));
+    for (int core = 0; core < CORES; core++) begin
+      bits = {bits, $sformatf(" %0d", cfec_dpi_spoiled_bits(frame, core))};
+    end
+    $display("missed: frame %0d, wrong bits of the word on lanes 0 to 3%s, %0d of %0d lanes missed, %s %b",
+             frame, bits, lanes_missed(frame), enabled_cores(), "flags of blocks 0 to 5",
+             in_block_order(flags));
   endfunction
 
   task automatic check_missed_words();
@@ -1271,8 +1274,8 @@ module cfec_top_tb;
       // Erased frame and the frame before it
       if (frame_missed(frame)) begin
         if (flags != '1) begin
-          fail($sformatf("frame %0d missed its word on every lane and left the flags of blocks 0 to 5 %b",
-                         frame, in_block_order(flags)));
+          fail($sformatf("frame %0d missed its word on every lane and left the flags %b", frame,
+                         in_block_order(flags)));
         end
         missed++;
         decoded_after = 0;
@@ -1312,8 +1315,9 @@ module cfec_top_tb;
         fail($sformatf("frame %0d with a missed word was not among the frames checked", frame));
       end
     end
-    $display("missed: %0d frames missed their word on every lane and %0d on some, %0d frames decoded after the last",
-             missed, partly_missed, decoded_after);
+    $display("missed: %0d frames missed their word on every lane and %0d on some", missed,
+             partly_missed);
+    $display("missed: %0d frames decoded after the last", decoded_after);
     if (missed + partly_missed == 0) fail("no frame with a missed word came out");
     if (decoded_after < MISSED_DECODED_MIN) begin
       fail($sformatf("only %0d frames decoded after the last missed word, at least %0d are needed",
