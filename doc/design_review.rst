@@ -7,7 +7,7 @@ reported faults they could show. A second reading of the plan added the cases
 from R10 on. R17 to R21 come from one reviewer who had no part in the closure
 changes (the registered zero test, the two-stage budget and the window flush)
 and read them against the requirements, the plan and the specification. R22 to
-R38 are rules that the specification had left open or that the design broke,
+R39 are rules that the specification had left open or that the design broke,
 found by failing cases and by reading, and decided as a user of the block would
 expect. Each row gives the failing case, its severity, the fix in the plan or
 the specification, and the test or run that covers it. The last column
@@ -538,21 +538,51 @@ and of ``make formal``, ``make sweep`` and ``make synth`` where named.
        frames up to the unlock after ``UNLOCK_CNT`` missed alignment words
        left unflagged with about half of their bits wrong.
      - serious
-     - A frame whose alignment word missed in lock is emitted erased, so every
-       frame from the first missed word on is flagged. The blocks of the frame
-       in which the freeze starts that hold only frozen samples can still leave
-       unflagged, because nothing tells them from a legitimate stream before
-       the next alignment word. The specification states this as the second
-       limit on unflagged blocks.
+     - A frame whose alignment word every serving lane missed is erased, and
+       the frame before it is flagged (R39). A freeze that ends before the
+       next alignment word can still leave the blocks filled only from frozen
+       samples unflagged, because nothing tells them from a legitimate
+       stream. The specification states this as the second limit on unflagged
+       blocks.
      - ``top_qpsk_cores_freeze_n32``, ``top_qpsk_cores_freeze_ones_n32``,
        ``top_qpsk_cores_freeze_offset_n32``, ``top_qam16_cores_freeze_n32``,
        ``top_qam16_cores_freeze_offset_n32``,
        ``top_qpsk_three_core_freeze_n32`` and ``top_qpsk_cores_freeze_n128``,
-       which fail on the design before the fix. A wrong unflagged block is
-       allowed only among the blocks that the limit names, and at least one
-       of them must be seen; ``top_qpsk_zero_payload_n32``
-       and ``top_qpsk_ones_payload_n32`` for legitimate constant payloads;
-       ``aligner_n32`` and ``aligner_n128`` with missed words in lock
+       which fail on the design before the first fix;
+       ``top_qpsk_zero_payload_n32`` and ``top_qpsk_ones_payload_n32`` for
+       legitimate constant payloads
+     - passes
+   * - R39
+     - The fix of R38 erased each lane's frame on its own when that lane
+       missed the alignment word in lock. One word with more than ``AW_TOL``
+       wrong bits then lost a frame that the code corrects, about every 30 s
+       per fiber in QPSK at 8.7 dB Es/N0. The freeze's own frame also
+       still left wrong blocks unflagged when the freeze lasted over the next
+       alignment word, because that word's verdict never reached the blocks
+       still in the window.
+     - serious
+     - The aligner marks a missed frame instead of erasing it. The deskew
+       erases a frame only when every serving lane missed its word, and
+       passes the missed mark to the interleaver. The scheduler flags the six
+       blocks below the filling slot at the first write of a missed frame,
+       which are the frame before it, because a block leaves only after the
+       shift that the next frame's first block completes.
+     - ``top_qpsk_aw_one_lane_n32``, ``top_qam16_aw_one_lane_n32``,
+       ``top_qpsk_aw_one_lane_n128``, ``top_qam16_aw_one_lane_n128``,
+       ``top_qpsk_aw_some_lanes_n32``, ``top_qpsk_three_core_aw_lanes_n32``
+       and the six ``*_aw_miss_*`` and ``*_aw_tolerance_*`` cases for words
+       missed on some lanes; ``top_qpsk_aw_all_lanes_n32``,
+       ``top_qpsk_cores_freeze_frame_n128``,
+       ``top_qpsk_cores_freeze_point_n128``,
+       ``top_qpsk_cores_freeze_block0_n32``,
+       ``top_qam16_cores_freeze_block1_n32``,
+       ``top_qam16_cores_freeze_block2_n32``,
+       ``top_qpsk_cores_freeze_block3_n32`` and the R38 cases with
+       ``+expect_frame_flagged`` for the frame before a missed frame, all of
+       which fail on the design before this fix;
+       ``top_qpsk_cores_freeze_short_n32`` for the limit; ``aligner_n32``,
+       ``deskew_n32``, ``interleaver_n32`` and ``decoder_marks_n32`` at unit
+       level
      - passes
 
 Transmit encoder and framer

@@ -338,7 +338,9 @@ The Verilator check runs the top-level testbench on ``qpsk_noisy_n32`` (seed
 2) without its decoder probes. On the reduced netlist of this version it
 passed 48 frames and 2,755 beats bit for bit (67 of them flagged), with at
 most 172 clocks of latency over 288 blocks. ``make gate`` passed both checks
-in 12 min 40 s after the synthesis, beside the full-size synthesis.
+in 9 min 9 s after the synthesis, at 6.9 GB, beside test builds. The version
+before it, with each lane's missed frames erased in the aligner, gave the same
+frames, beats and latency in 12 min 40 s.
 
 The netlists of release 1.0 and of an earlier release candidate gave the same
 frames, beats and latency. On release 1.0, with the read side's new edges,
@@ -380,16 +382,17 @@ Mutants
 m16 (one more clock edge for a disabled combiner) is killed by
 ``combiner_n32``, because the combiner's checker counts the edges of the gated
 clock in every clock against the rule of a stopped core. No row is waived. m14
-is proved equivalent with eqy on every run. On the RTL with the erasure of
-frames missed in lock, ``mutants/m14.eqy`` was run by hand with the m14 fault
-applied and passed in 25 s. m23 and m32 to m35 left the table
+is proved equivalent with eqy on every run. m23 and m32 to m35 left the table
 because they did not build, since their faults trip the elaboration check of
 the three-core gearbox, and m31 because its line is gone. m05 and m11 left it
 because their lines went when the arbiter and the window were restructured,
 and m37 and m38 were drawn in their place. m36 was drawn for the dropped
 interleaver row. m39 to m41 were drawn from the arbiter's stages and the
 window's and store's blocks that were split out after those draws, and all
-three are killed.
+three are killed. m42 to m45 were drawn from the lines that carry the missed
+mark through the aligner, the deskew, the interleaver and the scheduler, and
+all four are killed by their unit tests. Run alone on two jobs, the four rows
+took 141 s with the builds of their clean tests.
 
 m38 is killed by ``deskew_n32``. m37 (the three-core flag of a drained block
 inverted) survived ``decoder_errors_n32``, whose testbench never changed that
@@ -458,6 +461,12 @@ Runs
      - Worst setup slack WC / BC
      - Time / peak memory
    * - ``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``, this version
+     - 559,809
+     - 6 fakeregfile_128x64
+     - +881.2 / +1,715.0 ps
+     - 4 min 55 s / 1.6 GB
+   * - ``make synth SYN_BUILD=reduced SYN_TOP=cfec_top``, missed frames
+       erased in the aligner
      - 560,553
      - 6 fakeregfile_128x64
      - +890.2 / +1,717.6 ps
@@ -596,6 +605,13 @@ Runs
        touched lookup +230.7 / +613.7 ps and the read selects +925.0 /
        +1,328.3 ps.
      -
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_sched``, flag below a missed
+       frame
+     - 971
+     - none
+     - +1,914.9 / +2,197.0 ps from register to register. From port to port
+       +619.8 / +793.2 ps (``store_control.zero`` to ``issue.bank_read``).
+     - 10 s / 0.3 GB
    * - ``make synth SYN_BUILD=full SYN_TOP=cfec_sched``
      - 895
      - none
@@ -619,6 +635,13 @@ Runs
      - none
      - +1,831.4 / +2,159.4 ps
      - 3 min 42 s / 1.0 GB
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_aligner`` (one of 4), missed
+       mark
+     - 49,039
+     - none
+     - +1,468.3 / +1,984.2 ps from register to register. From the input ports
+       +1,164.2 / +1,441.8 ps. Hold +50.9 ps at WC with ideal clocks.
+     - 1 min 30 s / 0.4 GB
    * - ``make synth SYN_BUILD=full SYN_TOP=cfec_aligner`` (one of 4), frames
        missed in lock erased
      - 50,659
@@ -626,6 +649,12 @@ Runs
      - +1,472.2 / +1,989.8 ps from register to register. From the input ports
        +1,169.8 / +1,450.9 ps. Hold +50.9 / +26.7 ps with ideal clocks.
      - 1 min 50 s / 0.4 GB
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_deskew``, missed frames
+     - 50,819
+     - 52 fakeregfile_128x64
+     - +1,474.1 / +1,978.4 ps. From port to port +645.2 ps at WC
+       (``cfg.three_core`` to ``frame_boundary``).
+     - 36 s / 0.4 GB
    * - ``make synth SYN_BUILD=full SYN_TOP=cfec_deskew``, search from the
        boundary clock and three start counts
      - 50,434
@@ -640,6 +669,11 @@ Runs
      - +1,482.9 / +1,981.8 ps. From port to port +619.0 ps at WC
        (``cfg.three_core`` to ``frame_boundary``).
      - 32 s / 0.4 GB
+   * - ``make synth SYN_BUILD=full SYN_TOP=cfec_interleaver``, missed mark
+     - 34,959
+     - none
+     - +2,092.9 / +2,280.8 ps
+     - 24 s / 0.4 GB
    * - ``make synth SYN_BUILD=full SYN_TOP=cfec_interleaver``
      - 34,872
      - none
@@ -837,16 +871,18 @@ SYN_TOP=cfec_top`` ran to its end without error:
   flags.
 
 The last run took the RTL of this version (silent words, the core-fault mask,
-the read side's search and participation, and the erasure of frames missed in
-lock). It ran beside the aligner's layout, the reduced-top synthesis and
-``make gate``, and ran to its end without error. The whole target took 58 min
-0 s. Synthesis took 44 min 32 s at a peak of 10.3 GB and gave 4,061,521 cells
-with the same 93 macros, and the OpenSTA runs took 6 min 17 s at 14.3 GB (WC)
-and 7 min 10 s at 14.5 GB (BC).
+the read side's search and participation, and missed frames judged over the
+serving lanes with the frame before them flagged). It ran beside the layouts of
+the four blocks that this change touched and test builds, and ran to its end
+without error. The whole target took 43 min 2 s. Synthesis took 30 min 43 s at
+a peak of 10.3 GB and gave 4,064,431 cells with the same 93 macros, and the
+OpenSTA runs took 6 min 14 s at 14.4 GB (WC) and 6 min 4 s at 14.5 GB (BC).
+The run before it, on the version whose aligner erased each lane's missed
+frames, gave 4,061,521 cells and the same register-path slack.
 
 Every register path meets the clock. The worst is +223.4 ps at WC and
 +1,393.1 ps at BC, again in the arbiter's budget scan. ``rst_n`` is
--6,368.8 ps at WC and -1,670.6 ps at BC before it is buffered, and hold is
+-5,593.6 ps at WC and -1,520.8 ps at BC before it is buffered, and hold is
 +37.9 ps at WC and -11.9 ps at BC with ideal clocks. The named paths are
 these:
 
@@ -856,21 +892,21 @@ these:
    * - Path
      - Slack WC / BC
    * - Store read selects
-     - +926.8 / +1,720.6 ps
+     - +838.5 / +1,681.0 ps
    * - Arbiter select loop
-     - +1,624.4 / +2,052.3 ps
+     - +1,636.3 / +2,058.7 ps
    * - Arbiter to window flip states
      - +1,770.3 / +2,123.2 ps
    * - Arbiter select to the slot flip registers
-     - +1,132.2 / +1,819.6 ps
+     - +1,159.6 / +1,832.7 ps
    * - Deframer payload shift
      - +1,532.5 / +2,013.3 ps
    * - ``enh_strobe`` to the quantizer set loads
      - +1,317.3 / +1,516.5 ps
    * - Bank clock-gate enables, from ``rst_n``
-     - -5,675.0 ps at WC
+     - -5,131.6 ps at WC
    * - Scheduler gating state, from ``rst_n``
-     - -5,091.2 ps at WC
+     - -5,030.5 ps at WC
 
 The earliest arrival at the lookup's crossbar-fed inputs is 238.7 ps at WC and
 115.6 ps at BC over their 20,480 leaf pins, later than in the reduced top.
@@ -1432,15 +1468,15 @@ input delay, and the lookup's crossbar inputs with 145 ps.
      - 0
      - 0
      - 32 min 25 s / 3.1 GB
-   * - ``cfec_sched``
-     - 1,060
-     - 124 um²
+   * - ``cfec_sched`` (flag below a missed frame)
+     - 1,129
+     - 134 um²
      - 44%
-     - +575.6 / +779.6 ps
-     - +7.0 / +39.7 ps
+     - +546.5 / +764.0 ps
+     - +9.1 / +38.4 ps
      - 0
      - 0
-     - 6 min 34 s / 1.3 GB
+     - 3 min 0 s / 1.3 GB
    * - ``cfec_combiner`` (silent words)
      - 3,617
      - 404 um²
@@ -1450,15 +1486,15 @@ input delay, and the lookup's crossbar inputs with 145 ps.
      - 0
      - 0
      - 9 min 9 s / 2.2 GB
-   * - ``cfec_aligner`` (frames missed in lock erased)
-     - 6,304
-     - 897 um²
-     - 43%
-     - +1,251.9 / +1,472.3 ps
-     - +9.5 / +15.2 ps
+   * - ``cfec_aligner`` (missed mark)
+     - 6,188
+     - 887 um²
+     - 44%
+     - +1,292.7 / +1,512.2 ps
+     - +8.5 / +20.6 ps
      - 0
      - 0
-     - 11 min 16 s / 2.8 GB
+     - 10 min 34 s / 2.5 GB
    * - ``cfec_output_stage``
      - 1,851 and 2 macros
      - 746 um²
@@ -1477,15 +1513,15 @@ input delay, and the lookup's crossbar inputs with 145 ps.
      - 0
      - 0
      - 1 h 3 min 55 s / 2.4 GB
-   * - ``cfec_interleaver``
-     - 3,381
-     - 477 um²
+   * - ``cfec_interleaver`` (missed mark)
+     - 3,384
+     - 479 um²
      - 45%
-     - +1,170.3 / +1,454.8 ps
-     - +8.9 / +30.9 ps
+     - +1,200.7 / +1,475.3 ps
+     - +8.3 / +30.0 ps
      - 0
      - 0
-     - 16 min 12 s / 4.3 GB
+     - 8 min 5 s / 1.9 GB
    * - ``cfec_deframer``
      - 6,547
      - 849 um²
@@ -1531,15 +1567,15 @@ input delay, and the lookup's crossbar inputs with 145 ps.
      - 0
      - 0
      - 1 h 22 min 44 s, about 36 min of it stopped / 11.8 GB
-   * - ``cfec_deskew`` (search from the boundary clock, three start counts)
-     - 13,810 and 4 macros
-     - 2,782 um²
+   * - ``cfec_deskew`` (missed frames)
+     - 14,267 and 4 macros
+     - 2,818 um²
      - 43%
-     - +588.7 / +775.4 ps
-     - +23.7 / +4.6 ps
+     - +570.2 / +774.2 ps
+     - +25.3 / +14.5 ps
      - 0
      - 0
-     - 16 min 55 s / 4.9 GB
+     - 24 min 44 s / 4.9 GB
 
 The store slot's detailed routing was stopped twice by the out-of-memory
 killer (at 6.2 and 7.8 GB) and taken up again from its global routing result
@@ -1547,16 +1583,17 @@ with the same flow call, timing step and report script, so its run time and
 memory count from global routing on. Its routing started from 6,076 faults
 and was clean after the fourth iteration.
 
-The aligner was laid out with ``make pnr PNR_TOPS=cfec_aligner`` from the RTL
-of this version on three threads (``PNR_THREADS=3``), beside the full-size
-synthesis. The other 24 blocks keep their layouts from earlier RTL, because
-the erasure of frames missed in lock changed only the aligner. The rows marked
-as earlier runs come from the release candidate before release 1.0, whose RTL
-and config for those blocks are the same as this version's. The combiner,
-the registers and the deskew were laid out with ``make pnr
-PNR_TOPS=<block>`` from this version's RTL before the erasure, three threads
-each, two at a time beside a full-size synthesis and test builds. Every other
-row was laid out from the RTL of release 1.0, which for those blocks differs
+The deskew, the aligner, the interleaver and the scheduler, the four blocks
+whose RTL the missed frames changed, were laid out from this version with one
+``make pnr PNR_TOPS="cfec_deskew cfec_aligner cfec_interleaver cfec_sched"`` on
+two threads (``PNR_THREADS=2``), in 46 min 50 s beside the full-size synthesis
+and test builds. The other 21 blocks keep their layouts from earlier RTL that
+is this version's for them. The rows marked as earlier runs come from the
+release candidate before release 1.0, whose RTL and config for those blocks
+are the same as this version's. The combiner and the registers were laid out
+with ``make pnr PNR_TOPS=<block>`` from this version's RTL for them, three
+threads each, two at a time beside a full-size synthesis and test builds. Every
+other row was laid out from the RTL of release 1.0, which for those blocks differs
 from this version only by a package constant that they do not use. Those runs
 took one to three threads each, three to seven at a time beside a full-size
 synthesis, CI runs and test builds, at a load average of 8 to 30, so their run

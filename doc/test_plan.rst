@@ -1257,9 +1257,9 @@ Results
 
 The figures below are from ``make coverage``, after the exclusions, over one
 ``make test`` run of every N = 32 and unit test on a version before release
-1.0, and ``make coverage`` has not yet run on the RTL in which the aligner
-erases the frames whose alignment word missed in lock. Every file reaches 100%
-of its points except these:
+1.0. The per-file figures were not taken again since, and the totals of the
+current version's ``make coverage`` are given in the README. In that run every
+file reached 100% of its points except these:
 
 .. list-table::
    :header-rows: 1

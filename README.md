@@ -23,12 +23,13 @@ on APB4.
 ```
 
 This is version 1.0, the first release, which the `ID` register reports as
-0xCFEC_0100, with six mends of its RTL made since (rows R33 to R38 of the
+0xCFEC_0100, with seven mends of its RTL made since (rows R33 to R39 of the
 design review): silent clock words are erased, `STATUS.CORE_FAULT` and its
 interrupt follow the active `CORE_EN`, the read side's search after a
 resynchronization and its late-lane participation follow the specification,
-the register checker leaves `pwdata` free in reads, and a frame whose
-alignment word missed in lock is erased. Every feature of the release is built, every target is met at full
+the register checker leaves `pwdata` free in reads, a frame whose
+alignment word every serving lane missed is erased and flags the frame before
+it, and a word missed on some lanes loses no data. Every feature of the release is built, every target is met at full
 size, every block of the reduced build is laid out clean, and no data
 corruption or hang is known. What is not met or not checked is listed under
 Known issues.
@@ -99,7 +100,7 @@ notes.
 | Ports: 128 complex samples of 8-bit I and Q per core, an enhancement factor per tributary and block, a 1,024-bit AXI4-Stream with `tlast` per frame and `tuser` flags, 32-bit APB4 | built as in Top-level ports of the interface specification | `make test` (every top-level case) |
 | LLR combiner, QPSK and 16QAM max-log demapping, 3-bit soft bits, erasures | built, unit tested, top level in both modulations. Soft bits leave 2 clocks after the sample ports, with no sample delay line. The samples and settings are captured on the free-running clock, and only the output register sits behind the core's clock gate. A clock word whose symbol lanes are all below 8 in magnitude is erased, so a fiber whose cores all collapse leaves flagged blocks from the first silent clock. | `make test` (`combiner_n32`, `combiner_n128`, `combiner_numpy`, `top_qam16_noisy_n128`, `top_qpsk_cores_collapse_n32`, `top_qam16_cores_collapse_n32`, `top_qpsk_three_core_collapse_n32`, `top_qpsk_cores_collapse_n128`) |
 | Channel-quality tracker, EWMA, enhancement-factor correction, core fault with hysteresis, pre-FEC BER estimate | built, unit tested. The factor strobed with a group sets the thresholds of the next group, and a fault in a group that a held set skipped is still erased. `BER_EDGE`, `EWMA_SHIFT` and the fault settings travel down the pipeline with the word they govern, so an apply or `presetn` changes them exactly at its load clock. | `make test` (`combiner_n32`, `combiner_n128`, `top_qpsk_factor_swing_n32`, `top_qpsk_fault_short_group_n32`, `top_qpsk_apb_presetn_tracker_n32`) |
-| Frame aligner, lock and unlock hysteresis, core ID and frame count, one overhead clock in 97 (1.0%) | built, unit tested. Core IDs come only from markers whose alignment word matched and whose ID field checks, so they are found with the default settings at the 16QAM threshold. A frame whose alignment word missed in lock leaves erased, so cores that freeze at any value, a constellation point included, give flagged blocks from the first missed word on. Before it, the blocks of the frame in which they froze that hold only frozen samples can leave unflagged, as the specification states in Retirement, drain and flags. | `make test` (`aligner_n32`, `aligner_n128`, `aligner_apply_n32`, `top_qam16_core_id_n32`, `model_core_id_qam16_n128`, `top_qpsk_aw_miss_n32`, `top_qpsk_aw_miss_run_n32`, `top_qpsk_aw_tolerance_n32`, `top_qam16_aw_miss_n32`, `top_qpsk_three_core_aw_miss_n32`, `top_qpsk_aw_miss_n128`, `top_qpsk_cores_freeze_n32`, `top_qpsk_cores_freeze_ones_n32`, `top_qpsk_cores_freeze_offset_n32`, `top_qam16_cores_freeze_n32`, `top_qam16_cores_freeze_offset_n32`, `top_qpsk_three_core_freeze_n32`, `top_qpsk_cores_freeze_n128`, `top_qpsk_zero_payload_n32`, `top_qpsk_ones_payload_n32`) |
+| Frame aligner, lock and unlock hysteresis, core ID and frame count, one overhead clock in 97 (1.0%) | built, unit tested. Core IDs come only from markers whose alignment word matched and whose ID field checks, so they are found with the default settings at the 16QAM threshold. A frame whose alignment word missed in lock carries a missed mark. The deskew erases a frame only when every serving lane missed its word, and the frame before it is then flagged, so a word missed on some lanes loses no data, and cores that freeze at any value, a constellation point included, give flagged blocks from the frame in which they froze when the freeze lasts over the next alignment word. A freeze that ends before it can leave the blocks that hold only frozen samples unflagged, as the specification states in Retirement, drain and flags. | `make test` (`aligner_n32`, `aligner_n128`, `aligner_apply_n32`, `deskew_n32`, `interleaver_n32`, `decoder_marks_n32`, `top_qam16_core_id_n32`, `model_core_id_qam16_n128`, `top_*_aw_*`, `top_*_cores_freeze_*`, `top_qpsk_three_core_freeze_n32`, `top_qpsk_zero_payload_n32`, `top_qpsk_ones_payload_n32`) |
 | Deskew of 2,048 DP symbols (32 clocks in QPSK, 64 in 16QAM), remap, substitution, resynchronization rules | built, unit tested, top level with swap, slip and maximum skew. Every resynchronization is reported to the decoder, which flushes the window. Both edges of the synchronized state are fixed in clocks, and an apply or `CTRL.RESYNC` is checked in every clock from 4 before to 4 after each of them. | `make test` (`deskew_n32`, `deskew_n128`, `top_qpsk_skew_limit_n128`, `top_qpsk_swap_slip_n128`, `top_qpsk_sync_*`, `top_qpsk_stop_idle_n32`, `top_qpsk_stop_idle_n128`, `top_qpsk_resync_boundary_n32`, `top_qpsk_count_jump_overflow_n32`, `top_qpsk_count_jump_overflow_n128`) |
 | Cross-core interleaver, four and three cores | built, unit tested, top level with three cores | `make test` (`interleaver_n32`, `interleaver_n128`, `top_qpsk_three_core_n32`, `top_qam16_three_core_n32`) |
 | Window memory, 8 slots of 3 bits a position (393,216 bits at N = 128) | built, unit tested | `make test` (`window_n32`, `window_n128`) |
@@ -132,7 +133,7 @@ the product's figures.
 | Engine-cycles active at 1 dB above threshold | at most 25% | met, 11.6% at 8.7 dB, 1.05 dB above the measured threshold of 7.65 dB | `make test` (`top_qpsk_target3_n128`) |
 | Window writes (flips) per bit position at 1 dB above threshold | at most 5% | met, 0.33% at 8.7 dB, 1.05 dB above the measured threshold of 7.65 dB | `make test` (`top_qpsk_target3_n128`) |
 | Commit budget P, smallest power of two within 0.05 dB of unlimited | rule of Threshold sweep in the test plan | met by P = 8, the RTL's value. P = 8 is 0.042 dB above unlimited with reliability marks and 0.043 dB without, each with a standard error of 0.002 dB (four and six seed sets of 12,000 blocks a point). | `make sweep` with the budget run's arguments (Threshold sweep in the test plan) |
-| Full-size clock, 2.5 ns | no negative setup or hold slack at WC and BC | not met. The whole full-size top of this version meets the clock on every register path after synthesis, +223.4 ps at WC and +1,393.1 ps at BC with ideal clocks. The unbuffered `rst_n` net (-6,368.8 ps at WC) and hold at BC (-11.9 ps) wait for placement and the clock tree, and the full size is not laid out. | `make synth SYN_BUILD=full SYN_TOP=cfec_top` |
+| Full-size clock, 2.5 ns | no negative setup or hold slack at WC and BC | not met. The whole full-size top of this version meets the clock on every register path after synthesis, +223.4 ps at WC and +1,393.1 ps at BC with ideal clocks. The unbuffered `rst_n` net (-5,593.6 ps at WC) and hold at BC (-11.9 ps) wait for placement and the clock tree, and the full size is not laid out. | `make synth SYN_BUILD=full SYN_TOP=cfec_top` |
 | Layout sign-off of the reduced build | every block routed, no router DRC violation, no negative setup or hold slack at WC and BC | met. All 25 blocks are clean with the SDC's 75 ps minimum input delay, each from RTL that is this version's for the block. | `make pnr` |
 | CI time, six targets | half an hour | not met on two cores. This version took 1 h 29 min 51 s on two cores (`taskset -c 0,1`), within the CI's limit of 120 minutes, and 34 min 8 s on the other six cores with the two-core run beside it. It was not run alone on eight cores; the version before the erasure of frames missed in lock took 21 min 32 s there. | `.ci/run` |
 
@@ -152,8 +153,8 @@ Threshold sweep of the implementation notes.
 | Full-size decoder smoke case with errors (`decoder_smoke_errors_n128`) | passes on this release (12 min 8 s, most of it the build) | `make test-full` |
 | Decoder against the C model, bit for bit, N = 32 and 128 | passes, with the review cases, idle clocks near every shift (`decoder_idle_n32`), a late crossing commit into the retiring pair (`decoder_late_n32`) and a flush with forced shifts (`decoder_flush_n32`) | `make test` (`decoder_*`) |
 | Commit arbiter against a slot-by-slot reference of Arbitration rules 1 to 5, N = 32 and 128 | passes, with early and late stale drops (also after a shift) and same-slot drops. No budget drop can occur at N = 32, so the budget is checked by `arbiter_budget`, the full-size decoder cases and the full-size arbiter testbench, which passes on this release with the merged flips of every slot checked against its reference (3 min 34 s). | `make test` (`arbiter_n32`, `arbiter_budget`), `make -f dv/unit/arbiter/arbiter.mk run N=128` |
-| Top level against the C model, bit for bit, N = 128 | 28 cases pass (QPSK and 16QAM, noisy, maximum skew, three cores in both modulations, swap with a slip, a core that dies and returns, a stall pattern, both resets, a modulation change, a round trip through the shadow registers, a core-count change, five resynchronization cases, two drawn mixes with resets, two edges of the synchronized state, a stopped port with 16 idle clocks before its read time, cores that freeze at a constellation point and an alignment word missed in lock) | `make test` (`top_*_n128`) |
-| Every unflagged beat against the transmitted payload | checked on every beat of every top-level case. The frozen-core cases that freeze inside a frame allow a wrong unflagged block only among the blocks of that frame that the specification's limit names (`+limit_frame`, `+limit_blocks`), and fail unless one of them is seen. | `make test` (`top_*`) |
+| Top level against the C model, bit for bit, N = 128 | 34 cases pass (QPSK and 16QAM, noisy, maximum skew, three cores in both modulations, swap with a slip, a core that dies and returns, a stall pattern, both resets, a modulation change, a round trip through the shadow registers, a core-count change, five resynchronization cases, two drawn mixes with resets, two edges of the synchronized state, a stopped port with 16 idle clocks before its read time, cores that freeze at a constellation point or at an offset with noise over the next alignment word, and alignment words missed on one lane in both modulations) | `make test` (`top_*_n128`) |
+| Every unflagged beat against the transmitted payload | checked on every beat of every top-level case. The frozen-core cases whose freeze lasts over the next alignment word need every block of the freeze's frame flagged (`+expect_frame_flagged`). The one case whose freeze ends before the next word allows a wrong unflagged block only among the blocks that the specification's limit names (`+limit_frame`, `+limit_blocks`), and fails unless one of them is seen. | `make test` (`top_*`) |
 | Corner cases of the requirements | pass: a core dies mid-frame (`top_qpsk_core_dies_n32`, `top_qpsk_core_dies_n128`), swapped cores (`top_qpsk_swap_n32`, `top_qpsk_swap_slip_n128`), skew at the limit while a core slips (`top_qpsk_skew_slip_n32`), a stall pattern flows out flagged (`decoder_stall_n32`, `top_qpsk_stall_n32`, `top_qpsk_stall_n128`), and a modulation change under traffic (`top_qpsk_mode_change_n32`, `top_qpsk_mode_change_n128`) | `make test` |
 | Component code against galois, m = 8 and 6, and combiner against a NumPy max-log demapper | pass | `make test` (`code_galois`, `combiner_numpy`) |
 | Syndrome store invariant at 8 by 8 | proved by k-induction, one task per store | `make formal` |
@@ -163,7 +164,7 @@ Threshold sweep of the implementation notes.
 | Line, branch and cover-point coverage of the N = 32 and unit runs | 546 of 546 lines, 851 of 852 branches and all 90 planned cover points in the six-core `.ci/run` of this version, with `c_budget_drop` excluded with its reason. A waiver whose text has moved fails the target. | `make coverage` |
 | Mutants, 33 deliberate test bugs in `mutants/ci.list` (m05, m11, m23 and m31 to m35 dropped, m36 to m41 drawn) | 33 passed in the six-core `.ci/run` of this version: 32 killed by their tests and m14 proved equivalent with eqy (`mutants/m14.eqy`). None is waived. m39 to m41 (drawn from the blocks split out of the arbiter, the window and the store) added 109 s of build and run time, measured beside other builds. | `make mutants` |
 | Synthesized output stage (N = 32) started from X in Icarus | every control output known from the first clock after reset | `make gate GATE_TOP=cfec_output_stage` |
-| Synthesized reduced top of this version started from X in Icarus | every control output known from the first clock after reset (`make gate` took 12 min 40 s after the synthesis, with both of its checks) | `make gate` |
+| Synthesized reduced top of this version started from X in Icarus | every control output known from the first clock after reset (`make gate` took 9 min 9 s after the synthesis, with both of its checks) | `make gate` |
 | The same netlist against the C model in Verilator on `qpsk_noisy_n32` | passes, 48 frames and 2,755 beats bit for bit, at most 172 clocks of latency | `make gate` |
 
 The proof times are given in Formal proofs, and the gate-level checks are
@@ -173,7 +174,7 @@ described in the implementation notes. `make gate` is not part of CI.
 
 The full size goes through `make synth` only. `make pnr` lays out the reduced
 build (N = 32, 20 engines) unit by unit from the same config and SDC, because
-the reduced top is 560,553 cells. The window goes as its slot, its crossbar,
+the reduced top is 559,809 cells. The window goes as its slot, its crossbar,
 its two RAM wrappers and its fill, drain and lookup blocks, the syndrome store
 as its slot, its bypass and its fill, decode and read blocks, the commit
 arbiter as its check, budget and select stages, and every other unit whole.
@@ -182,16 +183,16 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Run | Result |
 |---|---|
 | `make elab` on the full, reduced and proof builds | no unintended latch, combinational loop, undriven or multiply driven net, in the `.ci/run` of this version |
-| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` on this version | 560,553 cells, synthesis in 6 min 16 s at 1.7 GB, +890.2 ps setup at WC and +1,717.6 ps at BC from register to register, and -11.9 ps hold at BC with ideal clocks. The unbuffered `rst_n` input is -771.1 ps at WC before placement. The crossbar's earliest arrival at the lookup's marks inputs is 96.2 ps at BC. |
-| `make synth SYN_BUILD=full SYN_TOP=cfec_top` on this version | ran to its end without error. 4,061,521 cells and 93 macros, synthesis in 44 min 32 s at 10.3 GB and one OpenSTA run per corner (6 min 17 s and 7 min 10 s, 14.5 GB at the most), with a layout, a synthesis, a gate-level run and tests beside it. Every register path meets the clock, +223.4 ps at WC and +1,393.1 ps at BC (the arbiter's budget scan), with ideal clocks, and so does every named path between units that starts at a register. `rst_n` is -6,368.8 ps at WC before it is buffered, and hold is -11.9 ps at BC. |
-| `make synth SYN_BUILD=full SYN_TOP=<unit>`, last run of each unit | every unit meets setup from register to register at both corners. The aligner (50,659 cells, +1,472.2 / +1,989.8 ps) was synthesized from this version, and the combiner (45,980 cells, +1,693.6 / +2,092.4 ps), the registers (15,551 cells, +1,567.8 / +2,020.7 ps) and the deskew (50,434 cells and 52 macros, +1,474.1 / +1,978.4 ps) from RTL that is this version's for them. |
-| `make pnr` | 25 of 25 blocks clean from one SDC. The four blocks whose RTL changed after release 1.0 were laid out again and are clean: the aligner from this version (6,304 cells placed, +1,251.9 / +1,472.3 ps setup, +9.5 / +15.2 ps hold, 11 min 16 s and 2.8 GB), and from RTL that is this version's for them the combiner (3,617 cells placed, +1,192.1 / +1,472.7 ps setup, +12.6 / +14.5 ps hold, 9 min 9 s and 2.2 GB), the registers (16,767 cells placed, +628.0 / +807.8 ps setup, +29.7 / +30.9 ps hold, 24 min 29 s and 5.8 GB) and the deskew (13,810 cells and 4 macros, +588.7 / +775.4 ps setup, +23.7 / +4.6 ps hold, 16 min 55 s and 4.9 GB). The other 21 blocks were laid out from release 1.0, whose RTL for them is that of this version except for a new package constant that they do not use. The arbiter's select stage (43,578 cells placed, +274.6 / +611.1 ps setup, +73.1 / +40.7 ps hold, 59 min 36 s and 14.7 GB from global routing on) routed clean alone on the machine. The tracker (44,459 cells placed, +656.0 / +1,405.7 ps setup, +40.4 / +13.3 ps hold) and the window's lookup (+758.7 / +858.2 ps setup, +26.7 / +29.7 ps hold, with its crossbar inputs given 70 ps, three quarters of their earliest arrival of 96.2 ps) are clean as well. |
+| `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` on this version | 559,809 cells, synthesis in 4 min 55 s at 1.6 GB, +881.2 ps setup at WC and +1,715.0 ps at BC from register to register, and -11.9 ps hold at BC with ideal clocks. The unbuffered `rst_n` input is -770.2 ps at WC before placement. The crossbar's earliest arrival at the lookup's marks inputs is 96.2 ps at BC. |
+| `make synth SYN_BUILD=full SYN_TOP=cfec_top` on this version | ran to its end without error in 43 min 2 s. 4,064,431 cells and 93 macros, synthesis in 30 min 43 s at 10.3 GB and one OpenSTA run per corner (6 min 14 s and 6 min 4 s, 14.5 GB at the most), with four layouts and test builds beside it. Every register path meets the clock, +223.4 ps at WC and +1,393.1 ps at BC (the arbiter's budget scan), with ideal clocks, and so does every named path between units that starts at a register. `rst_n` is -5,593.6 ps at WC before it is buffered, and hold is -11.9 ps at BC. |
+| `make synth SYN_BUILD=full SYN_TOP=<unit>`, last run of each unit | every unit meets setup from register to register at both corners. The four units that this version changed were synthesized from it: the aligner (49,039 cells, +1,468.3 / +1,984.2 ps), the deskew (50,819 cells and 52 macros, +1,474.1 / +1,978.4 ps), the interleaver (34,959 cells, +2,092.9 / +2,280.8 ps) and the scheduler (971 cells, +1,914.9 / +2,197.0 ps). The combiner (45,980 cells, +1,693.6 / +2,092.4 ps) and the registers (15,551 cells, +1,567.8 / +2,020.7 ps) were synthesized from RTL that is this version's for them. |
+| `make pnr` | 25 of 25 blocks clean from one SDC. The four blocks whose RTL this version changed were laid out again from it and are clean: the deskew (14,267 cells and 4 macros placed, +570.2 / +774.2 ps setup, +25.3 / +14.5 ps hold, 24 min 44 s and 4.9 GB), the aligner (6,188 cells, +1,292.7 / +1,512.2 ps setup, +8.5 / +20.6 ps hold, 10 min 34 s and 2.5 GB), the interleaver (3,384 cells, +1,200.7 / +1,475.3 ps setup, +8.3 / +30.0 ps hold, 8 min 5 s and 1.9 GB) and the scheduler (1,129 cells, +546.5 / +764.0 ps setup, +9.1 / +38.4 ps hold, 3 min 0 s and 1.3 GB). From RTL that is this version's for them, the combiner (3,617 cells placed, +1,192.1 / +1,472.7 ps setup, +12.6 / +14.5 ps hold, 9 min 9 s and 2.2 GB) and the registers (16,767 cells placed, +628.0 / +807.8 ps setup, +29.7 / +30.9 ps hold, 24 min 29 s and 5.8 GB) are clean. The other 19 blocks were laid out from release 1.0, whose RTL for them is that of this version except for a new package constant that they do not use. The arbiter's select stage (43,578 cells placed, +274.6 / +611.1 ps setup, +73.1 / +40.7 ps hold, 59 min 36 s and 14.7 GB from global routing on) routed clean alone on the machine. The tracker (44,459 cells placed, +656.0 / +1,405.7 ps setup, +40.4 / +13.3 ps hold) and the window's lookup (+758.7 / +858.2 ps setup, +26.7 / +29.7 ps hold, with its crossbar inputs given 70 ps, three quarters of their earliest arrival of 96.2 ps) are clean as well. No earlier ECO or metal-change scripts exist in the tree, so none are kept. |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Full-size top timed only before placement | the whole full-size top of this version meets the clock on every register path after synthesis, with ideal clocks and no wire load. The `rst_n` net to about a million flops is unbuffered until placement (-6,368.8 ps at WC), hold at BC is -11.9 ps before hold repair, and no full-size layout exists to close either. |
+| Full-size top timed only before placement | the whole full-size top of this version meets the clock on every register path after synthesis, with ideal clocks and no wire load. The `rst_n` net to about a million flops is unbuffered until placement (-5,593.6 ps at WC), hold at BC is -11.9 ps before hold repair, and no full-size layout exists to close either. |
 | Commit arbiter margin at full size | the worst register path of the whole full-size top is the arbiter's budget scan, with +223.4 ps at WC before placement. In the reduced budget stage's layout the same scan takes 195.4 ps after its input port against 141.1 ps after synthesis (+54.3 ps of wire and placement, more than made up by the capture clock's latency). That path is short and starts at a pin on the die edge, so its ratio does not carry over to the full size, where no layout exists. The scan was not given another stage in this release. |
 | Reduced top hold at BC with ideal clocks | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -11.9 ps of hold slack at BC before placement and clock tree synthesis, which repair hold and run only on the blocks. |
 | Input hold at 75 ps | the SDC's minimum input delay is the smallest clock insertion delay at BC measured in a unit layout before this release (75.0 ps in the hold buffer). The combiner's clean layout measured 65.2 ps to its earliest flop, below it. The window's lookup takes its marks through the crossbar, so the SDC adds 70 ps to those ports only, three quarters of their earliest arrival from any start (96.2 ps at BC in `make synth SYN_BUILD=reduced SYN_TOP=cfec_top`, ideal clocks and no wires). |
