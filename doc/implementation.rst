@@ -233,29 +233,44 @@ before the other targets.
      - not recorded
      - 1,216 s
      -
-   * - ``taskset -c 2-7 .ci/run`` on this version, beside the two-core run
+   * - ``taskset -c 2-7 .ci/run`` on the version that erased each lane's
+       missed frames in the aligner, beside the two-core run
      - 6
      - not recorded
      - 34 min 8 s
      - 8,399 s
-   * - ``taskset -c 0,1 .ci/run`` on this version, beside the six-core run for
-       its first 41 minutes
+   * - ``taskset -c 0,1 .ci/run`` on the same version, beside the six-core run
+       for its first 41 minutes
      - 2
      - not recorded
      - 1 h 29 min 51 s
      - 6,743 s
+   * - ``taskset -c 2-7 .ci/run`` on this version, beside the two-core run
+     - 6
+     - not recorded
+     - 23 min 57 s
+     - 5,860 s
+   * - ``taskset -c 0,1 .ci/run`` on this version, beside the six-core run for
+       its first 24 minutes
+     - 2
+     - not recorded
+     - 1 h 8 min 33 s
+     - 5,290 s
 
-The aligner of this version erases every data clock of a frame whose
-alignment word missed in lock. The two ``.ci/run`` rows of this version
-before the erasure were made on its earlier RTL. The ``make test`` row passed
-242 cases and failed none with 14 GB. The last two rows ran at the same time
-on clean clones with an empty home and compiler cache, each pinned to its own
-cores. In the six-core run ``make test`` passed 248 cases in 1,414 s on five
-cores and 7 GB with ``make lint`` beside it, and ``make elab`` ran after it.
-In the two-core run ``make test`` passed 243 cases in 4,479 s on one core and
-8 GB with ``make lint`` and ``make elab`` beside it, the five
-``decoder_*_n128`` cases going to ``make test-full``. Every other target
-passed in both.
+The rows before the erasure were made on the RTL before the aligner erased
+each lane's missed frames, and the two rows after them on that version. The
+``make test`` row passed 242 cases and failed none with 14 GB. In the two runs
+of that version, made at the same time, ``make test`` passed 248 cases in
+1,414 s on five cores and 243 cases in 4,479 s on one core.
+
+This version judges a missed frame over its serving lanes and flags the frame
+before it. Its last two rows ran at the same time on clean clones with an
+empty home and compiler cache, each pinned to its own cores. In the six-core
+run ``make test`` passed 262 cases in 1,090 s on four cores and 8 GB with
+``make lint`` beside it, and ``make elab`` ran after it. In the two-core run
+``make test`` passed 257 cases in 3,226 s on one core and 8 GB with ``make
+lint`` and ``make elab`` beside it, the five ``decoder_*_n128`` cases going to
+``make test-full``. Every other target passed in both, with 37 mutant rows.
 
 In the eight-core run before the erasure ``make test`` passed 233 cases in
 825 s on seven cores and 13 GB with ``make lint`` beside it, and ``make elab``

@@ -85,9 +85,11 @@ notes.
 
 | Run | Cores | Wall time |
 |---|---|---|
-| `taskset -c 2-7 .ci/run` on this version, beside the two-core run below | 6 | 34 min 8 s, every target passed |
-| `taskset -c 0,1 .ci/run` on this version, beside the six-core run above for its first 41 minutes | 2 | 1 h 29 min 51 s, every target passed (`make test` 243 cases in 74 min 39 s on one core, the five `decoder_*_n128` cases going to `make test-full` on fewer than four cores) |
-| `.ci/run` on this version before the erasure of frames missed in lock, the first five minutes beside a gate-level run | 8 | 21 min 32 s. Every target passed but `make coverage`, which failed on a waiver whose line had moved; with the waiver moved, `make coverage` on the same data passed |
+| `taskset -c 2-7 .ci/run` on this version, beside the two-core run below | 6 | 23 min 57 s, every target passed |
+| `taskset -c 0,1 .ci/run` on this version, beside the six-core run above for its first 24 minutes | 2 | 1 h 8 min 33 s, every target passed (`make test` 257 cases in 53 min 46 s on one core, the five `decoder_*_n128` cases going to `make test-full` on fewer than four cores) |
+| `taskset -c 2-7 .ci/run` on the version that erased each lane's missed frames in the aligner, beside the two-core run below | 6 | 34 min 8 s, every target passed |
+| `taskset -c 0,1 .ci/run` on the version that erased each lane's missed frames in the aligner, beside the six-core run above for its first 41 minutes | 2 | 1 h 29 min 51 s, every target passed (`make test` 243 cases in 74 min 39 s on one core, the five `decoder_*_n128` cases going to `make test-full` on fewer than four cores) |
+| `.ci/run` on the version before the erasure of frames missed in lock, the first five minutes beside a gate-level run | 8 | 21 min 32 s. Every target passed but `make coverage`, which failed on a waiver whose line had moved; with the waiver moved, `make coverage` on the same data passed |
 | `.ci/run` on release 1.0, with no other work running (a stopped layout held 1.2 GB) | 8 | 18 min 51 s, every target passed |
 | `taskset -c 0,1 .ci/run` on release 1.0, with layouts, syntheses and a gate-level run on the other six cores | 2 | 1 h 4 min 45 s, every target passed (`make test` 219 cases in 52 min 43 s, the five `decoder_*_n128` cases going to `make test-full` on fewer than four cores) |
 | `.ci/run` in the CI that landed the version before this release | 8 | 18 min 52 s |
@@ -135,7 +137,7 @@ the product's figures.
 | Commit budget P, smallest power of two within 0.05 dB of unlimited | rule of Threshold sweep in the test plan | met by P = 8, the RTL's value. P = 8 is 0.042 dB above unlimited with reliability marks and 0.043 dB without, each with a standard error of 0.002 dB (four and six seed sets of 12,000 blocks a point). | `make sweep` with the budget run's arguments (Threshold sweep in the test plan) |
 | Full-size clock, 2.5 ns | no negative setup or hold slack at WC and BC | not met. The whole full-size top of this version meets the clock on every register path after synthesis, +223.4 ps at WC and +1,393.1 ps at BC with ideal clocks. The unbuffered `rst_n` net (-5,593.6 ps at WC) and hold at BC (-11.9 ps) wait for placement and the clock tree, and the full size is not laid out. | `make synth SYN_BUILD=full SYN_TOP=cfec_top` |
 | Layout sign-off of the reduced build | every block routed, no router DRC violation, no negative setup or hold slack at WC and BC | met. All 25 blocks are clean with the SDC's 75 ps minimum input delay, each from RTL that is this version's for the block. | `make pnr` |
-| CI time, six targets | half an hour | not met on two cores. This version took 1 h 29 min 51 s on two cores (`taskset -c 0,1`), within the CI's limit of 120 minutes, and 34 min 8 s on the other six cores with the two-core run beside it. It was not run alone on eight cores; the version before the erasure of frames missed in lock took 21 min 32 s there. | `.ci/run` |
+| CI time, six targets | half an hour | not met on two cores. This version took 1 h 8 min 33 s on two cores (`taskset -c 0,1`), within the CI's limit of 120 minutes, and 23 min 57 s on the other six cores with the two-core run beside it. It was not run alone on eight cores. | `.ci/run` |
 
 Target 1 is checked on every block at full size with `tready` held high, the
 blocks held in the window through a resynchronization included (Latency and
@@ -149,7 +151,7 @@ Threshold sweep of the implementation notes.
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit and top-level tests in `dv/tests.list` | 248 passed, none failed and none listed as a known issue, in the six-core `.ci/run` of this version (1,414 s on 5 cores and 7 GB, with `make lint` beside it and the two-core run on the other cores) | `make test` |
+| Unit and top-level tests in `dv/tests.list` | 262 passed, none failed and none listed as a known issue, in the six-core `.ci/run` of this version (1,090 s on 4 cores and 8 GB, with `make lint` beside it and the two-core run on the other cores) | `make test` |
 | Full-size decoder smoke case with errors (`decoder_smoke_errors_n128`) | passes on this release (12 min 8 s, most of it the build) | `make test-full` |
 | Decoder against the C model, bit for bit, N = 32 and 128 | passes, with the review cases, idle clocks near every shift (`decoder_idle_n32`), a late crossing commit into the retiring pair (`decoder_late_n32`) and a flush with forced shifts (`decoder_flush_n32`) | `make test` (`decoder_*`) |
 | Commit arbiter against a slot-by-slot reference of Arbitration rules 1 to 5, N = 32 and 128 | passes, with early and late stale drops (also after a shift) and same-slot drops. No budget drop can occur at N = 32, so the budget is checked by `arbiter_budget`, the full-size decoder cases and the full-size arbiter testbench, which passes on this release with the merged flips of every slot checked against its reference (3 min 34 s). | `make test` (`arbiter_n32`, `arbiter_budget`), `make -f dv/unit/arbiter/arbiter.mk run N=128` |
@@ -161,8 +163,8 @@ Threshold sweep of the implementation notes.
 | Drain a fixed 15 clocks (RETIRE_SLOT + 2) after each completing write or forced shift, scheduler at N = 32 | proved by abc pdr | `make formal` |
 | Output stage at N = 8, beats and frames in order through backpressure, truncation and both resets | proved by k-induction (depth 5) | `make formal` |
 | No position flipped twice, commit arbiter and syndrome store at N = 16 | proved by k-induction (depth 3), and the harness runs in Verilator with random inputs | `make formal`, `make test` (`flip_order_n16`) |
-| Line, branch and cover-point coverage of the N = 32 and unit runs | 546 of 546 lines, 851 of 852 branches and all 90 planned cover points in the six-core `.ci/run` of this version, with `c_budget_drop` excluded with its reason. A waiver whose text has moved fails the target. | `make coverage` |
-| Mutants, 33 deliberate test bugs in `mutants/ci.list` (m05, m11, m23 and m31 to m35 dropped, m36 to m41 drawn) | 33 passed in the six-core `.ci/run` of this version: 32 killed by their tests and m14 proved equivalent with eqy (`mutants/m14.eqy`). None is waived. m39 to m41 (drawn from the blocks split out of the arbiter, the window and the store) added 109 s of build and run time, measured beside other builds. | `make mutants` |
+| Line, branch and cover-point coverage of the N = 32 and unit runs | 551 of 551 lines, 858 of 859 branches and all 94 planned cover points in the six-core `.ci/run` of this version, with `c_budget_drop` excluded with its reason. A waiver whose text has moved fails the target. | `make coverage` |
+| Mutants, 37 deliberate test bugs in `mutants/ci.list` (m05, m11, m23 and m31 to m35 dropped, m36 to m45 drawn) | 37 passed in the six-core `.ci/run` of this version: 36 killed by their tests and m14 proved equivalent with eqy (`mutants/m14.eqy`). None is waived. m42 to m45 were drawn from the lines that carry the missed mark, and took 141 s on two jobs alone with the builds of their clean tests, measured beside other builds. | `make mutants` |
 | Synthesized output stage (N = 32) started from X in Icarus | every control output known from the first clock after reset | `make gate GATE_TOP=cfec_output_stage` |
 | Synthesized reduced top of this version started from X in Icarus | every control output known from the first clock after reset (`make gate` took 9 min 9 s after the synthesis, with both of its checks) | `make gate` |
 | The same netlist against the C model in Verilator on `qpsk_noisy_n32` | passes, 48 frames and 2,755 beats bit for bit, at most 172 clocks of latency | `make gate` |
@@ -197,7 +199,7 @@ Every run is described in Synthesis and Layout of the implementation notes.
 | Reduced top hold at BC with ideal clocks | `make synth SYN_BUILD=reduced SYN_TOP=cfec_top` leaves -11.9 ps of hold slack at BC before placement and clock tree synthesis, which repair hold and run only on the blocks. |
 | Input hold at 75 ps | the SDC's minimum input delay is the smallest clock insertion delay at BC measured in a unit layout before this release (75.0 ps in the hold buffer). The combiner's clean layout measured 65.2 ps to its earliest flop, below it. The window's lookup takes its marks through the crossbar, so the SDC adds 70 ps to those ports only, three quarters of their earliest arrival from any start (96.2 ps at BC in `make synth SYN_BUILD=reduced SYN_TOP=cfec_top`, ideal clocks and no wires). |
 | Port budgets between units | every block is laid out with 30 percent of the period outside each side of its ports, which holds only where a register sits at the unit boundary. The store's fill and decode blocks hold no register, and the window's drain and lookup blocks pass a few signals straight through, so those paths cross several blocks. The paths between units are timed only in the whole full-size top before placement. |
-| CI time on two cores | the requirements aim at half an hour for the six targets. A `taskset -c 0,1 .ci/run` of this version on a clean clone took 1 h 29 min 51 s, with a six-core `.ci/run` on the other cores for its first 41 minutes. Most of it is the Verilator builds and `make test` on one job (74 min 39 s) while `make lint` and `make elab` take the other core. Release 1.0 took 1 h 4 min 45 s. The time was not cut in this version. |
+| CI time on two cores | the requirements aim at half an hour for the six targets. A `taskset -c 0,1 .ci/run` of this version on a clean clone took 1 h 8 min 33 s, with a six-core `.ci/run` on the other cores for its first 24 minutes. Most of it is the Verilator builds and `make test` on one job (53 min 46 s) while `make lint` and `make elab` take the other core. The version before it took 1 h 29 min 51 s with the six-core run beside it for 41 minutes, and release 1.0 took 1 h 4 min 45 s. The time was not cut in this version. |
 | Known-issue cases in CI | none. Every case in `dv/tests.list` is expected to pass. |
 | Excluded cover point | `c_budget_drop` cannot be reached at N = 32, and the full-size cases that reach it are built without coverage. It is excluded in `dv/coverage_waivers.txt` with this reason, and `make coverage` prints it. |
 | Mutants | m23 and m32 to m35 left the table because they did not build (their faults trip the elaboration check of the three-core gearbox) and m31 because its line is gone. m05 and m11 left it because their lines are gone. |
