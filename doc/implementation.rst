@@ -213,22 +213,22 @@ before the other targets.
      - not recorded
      - 1 h 4 min 45 s
      -
-   * - ``taskset -c 0,1 .ci/run`` on this version before the erasure, stopped
+   * - ``taskset -c 0,1 .ci/run`` on the version before the erasure, stopped
        after about 60 min in ``make test`` with 168 cases passed and none
        failed
      - 2
      - not recorded
      - not finished
      -
-   * - ``.ci/run`` on this version before the erasure, the first five
+   * - ``.ci/run`` on the version before the erasure, the first five
        minutes beside a gate-level run. ``make coverage`` failed on the read
        side's waiver, whose line had moved.
      - 8
      - not recorded
      - 21 min 32 s
      -
-   * - ``make test TEST_JOBS=5 TEST_MEMORY=14`` on this version, before the
-       six top-level cases for alignment words missed in lock were added
+   * - ``make test TEST_JOBS=5 TEST_MEMORY=14`` on the version that erased
+       missed frames, before the six top-level cases for alignment words missed in lock were added
      - 5
      - not recorded
      - 1,216 s
@@ -726,7 +726,7 @@ machine.
 
 Slack is taken over register paths. The paths from the reset inputs are left
 out, because the resets are unbuffered until placement (-771.1 ps at WC from
-``rst_n`` in the reduced top of this version, -769.9 ps in release 1.0, -784.7 ps in the previous
+``rst_n`` in the reduced top of the version before this one, -770.2 ps in this version, -769.9 ps in release 1.0, -784.7 ps in the previous
 release candidate, and -1,394.9 / +306.1 ps in an earlier reduced-top run). Hold slack with ideal clocks is +37.9 ps at WC and
 -11.9 ps at BC in the reduced top of this version. Placement and clock tree
 synthesis repair hold, and the reduced top is never laid out whole.
@@ -930,8 +930,8 @@ top, because they name the units' own ports. A run writes its cells per unit
 to ``build/syn/full_cfec_top/summary.txt``. In the sixth attempt the largest
 were the window slots (182,263 each), the store slots (105,844 each), the
 budget stage (259,491), the engine banks (75,662 each) and the select stage
-(104,639). In this version the four aligners are 48,356 cells each
-(193,424).
+(104,639). In this version the four aligners are 47,901 cells each
+(191,604).
 
 .. list-table::
    :header-rows: 1
