@@ -1095,8 +1095,8 @@ cells of the new blocks):
      - 22,545
    * - ``cfec_aligner``
      - 4
-     - 5,332
-     - 21,328
+     - 5,425
+     - 21,700
    * - ``cfec_regs``
      - 1
      - 15,461
